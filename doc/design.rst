@@ -1,0 +1,208 @@
+===============================================
+Bariloche-TPG Design Description
+===============================================
+
+.. sectnum::
+
+Structure
+=========
+
+The block is built from seven units and four leaf wrappers. Units connect
+through SystemVerilog interfaces with modports, and ``btp_top`` has flat ports
+only. The units are listed in the following table.
+
+.. table:: Units
+
+   =====================  =============================================================
+   Unit                   Function
+   =====================  =============================================================
+   ``btp_ingress``        Input register, pedestal, saturation flags, phase select,
+                          delay line, masking
+   ``btp_fir_array``      Sample windows, time-multiplexed FIR engines, coefficient bank
+   ``btp_peak_energy``    Peak buffer, peak decision, clip, scale, calibration LUT,
+                          saturation override, warm-up
+   ``btp_framer``         Energy store, header, CRC, lane modes, PRBS-31
+   ``btp_control``        APB slave, configuration registers, status, crossing timer,
+                          command decode, frame descriptors
+   ``btp_history``        Raw and spy histories
+   ``btp_readout``        Accepts, derandomizer, raw slots
+   =====================  =============================================================
+
+The leaf wrappers hold everything that depends on the technology. They are
+listed in the following table.
+
+.. table:: Leaf wrappers
+
+   =====================  =============================================================
+   Wrapper                Function
+   =====================  =============================================================
+   ``btp_sram_sp``        One-port RAM. Behavioural model in simulation. Arrays above
+                          4,096 bits map to ASAP7 fakeram macros for synthesis.
+   ``btp_regfile``        1R1W flop array, each row clock-gated by its write enable
+   ``btp_clock_gate``     Latch-based clock gate, ICG cell for synthesis
+   ``btp_tmr_reg``        Three copies, majority voter, scrub and mismatch flag
+   =====================  =============================================================
+
+The interfaces between the units are listed in the following table.
+
+.. table:: Unit interfaces
+
+   ======================  ====================  =====================================
+   Interface               From, to              Content
+   ======================  ====================  =====================================
+   ``btp_timing_if``       control, all          Lock, phase, ring slot, re-lock, bank
+   ``btp_cfg_if``          control, datapath     Voted configuration fields
+   ``btp_sample_if``       ingress, FIR          Delayed samples of one beat
+   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results
+   ``btp_energy_if``       peak, framer          Energy store writes
+   ``btp_frame_if``        control, framer       Frame start and descriptor
+   ``btp_mem_if``          control, memories     APB memory access
+   ======================  ====================  =====================================
+
+Timing
+======
+
+Every schedule is static and derived from the crossing timer. In this section
+``x`` counts cycles after beat 0 of crossing ``n`` is at the input ports. The
+timer phase seen by the units, ``timing.phase``, is the phase of the beat in
+the ingress input register, so ``timing.phase = (x - 1) mod 11``. The ring slot
+``timing.slot`` names the crossing in that register and advances at phase 0.
+
+The pipeline of one crossing is given in the following table. ``k`` is the
+beat and ``s`` the schedule cycle.
+
+.. table:: Pipeline of one crossing
+
+   ======================================  ==================  ==========================
+   Step                                    ``x``               Large / small last
+   ======================================  ==================  ==========================
+   Beat ``k`` at the ports                 ``k``               7 / 1
+   Input register, configuration sampled   ``k + 1``           8 / 2
+   Pedestal, flags, select registered      ``k + 2``           9 / 3
+   Delay line read                         ``k + 3``           10 / 4
+   ``sample_if`` beat ``k`` valid          ``k + 4``           11 / 5
+   Schedule cycle ``s`` operands loaded    ``5 + s``           15 / 15
+   ``fir_if`` results of cycle ``s``       ``10 + s``          20 / 20
+   Peak decision registered                ``11 + s``          21 / 21
+   Clip, scale, LUT address registered     ``12 + s``          22 / 22
+   LUT read data                           ``13 + s``          23 / 23
+   ``energy_if`` write of cycle ``s``      ``14 + s``          24 / 24
+   ``frame_if.start``                      ``37`` / ``31``
+   ``frame_start`` port, beat 0            ``40`` / ``34``
+   ======================================  ==================  ==========================
+
+The frame of crossing ``n`` reads the energy store from ``x`` = 38 (large) or
+32 (small), and crossing ``n + 3`` writes the same ring slot from ``x`` = 47.
+The store therefore has three slots. In the large build the last energies of
+the frame (channels 60 to 63, beat 8) are read at ``x`` = 47, while crossing
+``n + 3`` writes channels 0 to 5 of that slot in the same cycle.
+
+The active bank ``timing.bank`` changes at the end of the cycle with phase 3,
+so schedule cycles 0 to 10 of one crossing (phases 4 to 10, then 0 to 3) all
+see one bank.
+
+The re-lock pulse ``timing.relock`` is high at ``x`` = 10 of the re-locking
+crossing, the cycle in which its schedule cycle 0 results reach the peak unit.
+Everything the peak unit sees from then on belongs to crossings that started
+on the new timing.
+
+Ingress
+=======
+
+The input register takes ``adc_data`` and ``adc_valid`` in every cycle. When
+the timer is locked and ``timing.phase`` is a beat phase, the register holds
+beat ``timing.phase``, and the mask, pedestal, phase select and delay of its
+eight channels are sampled. A beat without ``adc_valid`` is replaced by zero
+samples.
+
+The conditioned samples are written into the delay line at the end of cycle
+``k + 2`` and read in cycle ``k + 3``, so a delay of 0 reads the entry just
+written. The samples of one channel position go into a delay line of
+``8 x BEATS`` entries, one 1R1W array per channel position. The entry is
+chosen by the beat and by a three-bit crossing pointer, and the read address
+is the same beat at the pointer minus the channel's delay. A masked channel
+writes nothing, and its ``ch_valid`` bit and samples are zero.
+
+FIR array
+=========
+
+Each channel keeps a window of its nine newest samples with their flags,
+``y[2n+1]`` newest. The window of a channel shifts by two samples when its beat
+arrives with ``ch_valid`` set, and holds otherwise. Its clock is gated by that
+write enable.
+
+Schedule cycle ``s`` runs at ``timing.phase = (4 + s) mod 11``. In it, engine
+``e`` runs job ``E*s + e`` when that job exists and its channel is enabled.
+Its operand registers take the window and the coefficients of the active bank
+in that cycle. An engine is an 8-tap multiply-accumulate with a pipeline of
+``FIR_PIPE`` = 5 cycles from the operand register to the result register.
+Every stage is clock-gated by the valid bit of its job. Output ``2n + 1`` uses
+window positions 0 to 7 and output ``2n`` positions 1 to 8. Each result
+carries the OR of its eight saturation flags.
+
+``fir_if.active`` is high in each of the eleven result cycles of every crossing
+processed, whether or not any job is valid.
+
+Peak and energy
+===============
+
+The unit keeps, per channel, the two results and flags of the previous
+crossing. In the large build the results of a channel arrive together on an
+engine pair. In the small build the result of job ``2c`` is held until job
+``2c + 1`` arrives. When the second result arrives, the unit has ``f[2n-2]``
+to ``f[2n+1]`` and takes the peak decision of section Peak detection of the
+interface specification.
+
+The calibration LUT of bank ``b`` is the instance ``u_peak.g_bank[b].u_lut`` of
+``btp_sram_sp`` in ``btp_top``. Entry ``e`` of channel ``c`` is word
+``1024 * (c / LUT_BANKS) + e`` of bank ``c mod LUT_BANKS``, and the behavioural
+model keeps its words in the array ``mem``. Testbenches load the LUT through
+this path, because loading 65,536 entries over APB would take a million cycles.
+
+The pipeline is ``PEAK_PIPE`` = 4 cycles: decision, clip and scale, LUT read,
+override and warm-up. The calibration LUT is split into banks by channel
+modulo the bank count, so the channels that complete in one cycle always use
+different banks. An APB access uses a cycle in which its bank has no chain
+read.
+
+Every channel of every crossing processed is written once to the energy store,
+with energy 0 when it is masked.
+
+Framer
+======
+
+The framer writes energies into a store of three ring slots, each holding the
+energies of one crossing and its saturation and warm-up flags. ``frame_if``
+starts a frame three cycles before its beat 0 leaves. The framer then captures
+the lane modes and constants, reads the slot named by the descriptor beat by
+beat, builds each lane's beat and updates that lane's CRC. A start that comes
+while a frame is in progress is ignored.
+
+Control
+=======
+
+The APB slave decodes the register map and holds every configuration field in
+a ``btp_tmr_reg``. A free-running counter gives the scrub strobe every 1,024
+cycles.
+
+The register MASK0 is the instance ``u_control.u_regs.u_mask0`` of
+``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Testbenches
+flip one of its ``copy_q`` copies to check the voter, the scrub and
+``TMR_ERR_COUNT``.
+
+The crossing timer registers ``adc_strobe`` and the commands in the same cycle
+as the ingress input register, so its phase is the phase of that register.
+Every crossing that starts while the timer is locked pushes a descriptor
+(ring slot, crossing number, bank) into a short queue, and the descriptor
+leaves as ``frame_if.start`` at phase 3 three crossings later in the large
+build, and at phase 8 two crossings later in the small build. A re-lock empties
+the queue.
+
+Power
+=====
+
+Power comes from not toggling and not clocking. Every storage array is
+clock-gated by its write enable: delay-line rows, windows, peak buffers,
+energy-store slots and the configuration copies between writes and scrubs. A
+masked channel loads no ingress, window or engine operand register and reads
+no LUT entry.

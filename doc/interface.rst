@@ -1,0 +1,665 @@
+===============================================
+Bariloche-TPG Interface Specification
+===============================================
+
+.. sectnum::
+
+Design
+======
+
+Bariloche-TPG is a calorimeter trigger-primitive generator. For every bunch
+crossing it turns four 12-bit samples per channel into one calibrated 8-bit
+transverse-energy word per channel, at a fixed latency, and sends the energies
+of all channels in one frame per crossing on each output lane. It keeps a raw
+history of the input and returns the raw samples of accepted events in a slot
+of every frame, beside the energies.
+
+The block runs on one clock of 440 MHz. A crossing lasts 11 cycles, which are
+called phases 0 to 10. Control is an APB3 slave on the same clock.
+
+Two builds are made from the same RTL. Their constants are given in the
+following table.
+
+.. table:: Build constants
+
+   ==================================  ===========  ===========
+   Constant                            Large        Small
+   ==================================  ===========  ===========
+   Channels                            64           16
+   Input beats per crossing            8            2
+   FIR engines                         12           3
+   Output lanes                        3            2
+   Lane width (bits)                   64           32
+   Frame length (bits, 11 beats)       704          352
+   Raw slot (bits)                     144          176
+   Raw samples per data slot           12           14
+   Calibration LUT banks               8            2
+   Latency ``LATENCY_CYCLES``          33           33
+   ==================================  ===========  ===========
+
+Every energy passes the same chain: pedestal subtraction, selection of two of
+the four samples, a per-channel delay, an 8-tap FIR filter on two outputs per
+crossing, a three-point peak detector, clipping, a scale shift and a
+calibration lookup.
+
+Ports
+=====
+
+All ports are synchronous to ``clk``. Inputs are sampled at the rising edge
+that ends a cycle. Outputs are driven from registers. The ports of the top
+level ``btp_top`` are listed in the following table.
+
+.. table:: Top-level ports
+
+   ====================  ======  ============  ==========================================
+   Port                  Dir     Width         Function
+   ====================  ======  ============  ==========================================
+   ``clk``               in      1             Core and APB clock, 440 MHz
+   ``rst_n``             in      1             Core reset, synchronous, active low
+   ``presetn``           in      1             APB and configuration reset, synchronous, active low
+   ``adc_data``          in      384           One input beat, eight channels of four samples
+   ``adc_valid``         in      1             ``adc_data`` carries a beat
+   ``adc_strobe``        in      1             Crossing strobe, with beat 0
+   ``cmd_bcr``           in      1             Crossing-counter reset command
+   ``cmd_l1a``           in      1             Level-1 accept command
+   ``cmd_test_pulse``    in      1             Test-pulse command
+   ``cmd_resync``        in      1             Resync command
+   ``psel``              in      1             APB select
+   ``penable``           in      1             APB enable
+   ``pwrite``            in      1             APB write
+   ``paddr``             in      20            APB byte address
+   ``pwdata``            in      32            APB write data
+   ``prdata``            out     32            APB read data
+   ``pready``            out     1             APB ready
+   ``pslverr``           out     1             APB error
+   ``lane_data``         out     L x W         Lane ``l`` on bits ``[l*W +: W]``
+   ``frame_start``       out     1             Beat 0 of a frame on every lane
+   ====================  ======  ============  ==========================================
+
+Input beats
+-----------
+
+Beat ``k`` of a crossing carries channels ``8k`` to ``8k+7``. Channel ``8k+i``
+occupies ``adc_data[48*i +: 48]``, and its sample ``s`` (0 to 3, in time order)
+occupies ``adc_data[48*i + 12*s +: 12]``. Beat 0 arrives with ``adc_strobe``
+in phase 0, and beat ``k`` arrives in phase ``k`` with ``adc_valid`` high. In
+the other phases ``adc_valid`` is low.
+
+In this document ``T(n)`` is the cycle in which beat 0 of crossing ``n`` is at
+the ports, and ``T(n) + x`` is the cycle ``x`` cycles later.
+
+Lanes
+-----
+
+Every lane carries one 11-beat frame per crossing. Beat ``b`` of a frame is on
+the lane in cycle ``F + b``, where ``F`` is the cycle in which ``frame_start``
+is high. The lanes of a build are always aligned. When no frame is being sent
+the lanes are idle: ``lane_data`` is zero and ``frame_start`` is low.
+
+Clocks and resets
+=================
+
+``rst_n`` and ``presetn`` are synchronous and active low. Either can be
+asserted alone. What each does is given in the following table.
+
+.. table:: Resets
+
+   =================================  ====================================  ===================================
+   State                              ``rst_n`` low                         ``presetn`` low
+   =================================  ====================================  ===================================
+   Crossing timer                     Unlocked, crossing counter 0          Unchanged
+   Trigger pipeline, warm-up          Emptied, warm-up restarts             Unchanged (channels become masked)
+   Lanes                              Idle from the next cycle              Unchanged
+   Status flags and counters          Cleared                               Unchanged
+   Configuration registers            Unchanged                             Defaults (every channel masked)
+   APB slave                          Works, core memories give PSLVERR     Accepts nothing, ``pready`` low
+   LUT and other memory contents      Unchanged                             Unchanged
+   =================================  ====================================  ===================================
+
+While ``rst_n`` is low, the timing commands and input beats are ignored and the
+lanes are idle. A frame in progress when ``rst_n`` falls is cut. After
+``rst_n`` rises, the block waits for a strobe to lock the timer (section
+Crossing timing).
+
+While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
+transfer completes. A transfer in progress when ``presetn`` falls is lost and
+must be started again. A transfer whose setup phase is in the first cycle after
+``presetn`` rises completes normally. The trigger path keeps running while
+``presetn`` is low. Because the defaults mask every channel, the energies of
+every crossing whose beats enter after the reset are zero.
+
+Crossing timing
+===============
+
+Timer lock
+----------
+
+The block has one crossing timer with phases 0 to 10. After ``rst_n`` rises
+the timer is unlocked, input beats are ignored and the lanes are idle. The
+first ``adc_strobe`` locks the timer. The cycle of that strobe is phase 0, and
+the crossing it starts is the first crossing processed. From then on the timer
+runs freely, and every later crossing starts at the next phase 0.
+
+Input errors
+------------
+
+The following conditions are input errors while the timer is locked and no
+resync is pending. Each cycle with at least one of them increments
+``INPUT_ERR_COUNT`` by one and sets ``STATUS.INPUT_ERROR``. They never move
+the timer.
+
+* ``adc_strobe`` high in a phase other than 0.
+* ``adc_strobe`` low in phase 0 (missing strobe).
+* ``adc_valid`` low in a beat phase (0 to 7 in the large build, 0 to 1 in the
+  small build). The missing beat is processed as if all its samples were 0.
+* ``adc_valid`` high in a phase that is not a beat phase.
+
+Timing commands
+---------------
+
+The commands ``cmd_bcr``, ``cmd_l1a``, ``cmd_test_pulse`` and ``cmd_resync``
+are sampled in every cycle while the timer is locked. Their rules are the
+following.
+
+* A cycle with more than one command high is a command error. All its
+  commands are ignored, ``CMD_ERR_COUNT`` increments and
+  ``STATUS.CMD_ERROR`` is set.
+* ``cmd_bcr``, ``cmd_l1a`` and ``cmd_test_pulse`` act only in phase 0. A
+  single one of them high in another phase is a command error, is ignored and
+  is counted likewise.
+* ``cmd_resync`` alone is accepted in every phase, so that a block whose timer
+  has drifted out of phase can always be recovered.
+
+Before the timer locks, and while ``rst_n`` is low, every command is ignored
+and nothing is counted, except that a resync alone before lock is accepted and
+has no effect on the timer.
+
+The effect of each accepted command is given in the following table.
+
+.. table:: Timing commands
+
+   ==================  ==========================================================================
+   Command             Effect
+   ==================  ==========================================================================
+   BCR                 The crossing that starts in this phase 0 gets number ``BCR_OFFSET``. If
+                       the number it would have had without the BCR differs, ``STATUS.MISALIGNED``
+                       is set and ``MISALIGN_COUNT`` increments.
+   L1A                 ``L1A_COUNT`` increments and one event is allocated in the readout.
+   Test pulse          Playback starts at the next crossing if it is armed.
+   Resync              A resync becomes pending (see Resync). The readout drops every event not yet
+                       in transmission and clears the event number.
+   ==================  ==========================================================================
+
+Crossing counter
+----------------
+
+Every crossing processed has a 12-bit crossing number, sent in its frame
+header. The locking crossing gets number 0, or ``BCR_OFFSET`` if a BCR comes
+with its strobe, and no misalignment is checked for it. Each following phase 0
+of the timer starts a crossing whose number is the previous number plus one,
+or 0 when the previous number equals ``ORBIT_LEN`` - 1 or 4095. A BCR replaces
+that number by ``BCR_OFFSET``.
+
+Resync
+------
+
+An accepted resync makes the timer re-check the next strobe. From the cycle
+after the resync until that strobe, no input error is detected. A strobe in the
+same cycle as the resync belongs to the old timing. The next strobe then acts as
+follows.
+
+* A strobe at phase 0 ends the pending resync and changes nothing else.
+* A strobe at another phase, in cycle ``t``, re-locks the timer. Cycle ``t``
+  is phase 0 of the re-locking crossing ``r``, whose number is the previous
+  crossing's number plus one. A frame whose ``frame_start`` is at or before
+  ``t + 3`` is sent whole. No other frame of a crossing before ``r`` is sent.
+  For the timing commands, cycle ``t`` is phase 0.
+  The lanes are idle until the frame of crossing ``r``, which starts at the
+  usual latency. The energies of crossings ``r`` to ``r + 15`` are zero
+  (warm-up).
+
+The crossing number counts every phase 0 of the timer. With a strobe shifted
+late, the old timer may pass one more phase 0 before the re-locking strobe,
+and that phase 0 is counted too.
+
+Trigger path
+============
+
+Sample conditioning
+-------------------
+
+For every crossing processed, each enabled channel ``c`` takes its four raw
+samples ``r0`` to ``r3`` from its beat and computes the following.
+
+* The phase-select bit ``PHASE_SEL`` keeps samples 0 and 2 (value 0) or
+  samples 1 and 3 (value 1). They are called ``y[2n]`` and ``y[2n+1]`` for
+  crossing ``n``.
+* Each kept sample becomes ``r - PEDESTAL``, a 13-bit signed value.
+* Each kept sample has a saturation flag, set when its raw value is 4095.
+
+A channel with delay ``d`` (``DELAY``, 0 to 7) uses, in crossing ``n``, the
+two conditioned samples and flags of crossing ``n - d``. Only the crossings in
+which the channel was enabled are stored, and the warm-up (below) covers the
+crossings that were not.
+
+FIR filter
+----------
+
+Each channel has two coefficient banks of eight 10-bit signed taps ``a[0]`` to
+``a[7]``. Tap 0 multiplies the newest sample. For crossing ``n`` the channel
+computes two outputs with the bank ``B(n)`` active for that crossing::
+
+   f[m] = sum over k = 0..7 of a[k] * y[m - k],   for m = 2n and m = 2n + 1
+
+Every output is exact, 26 bits signed. Output ``m`` carries a saturation flag
+that is set when any of ``y[m-7]`` to ``y[m]`` is flagged.
+
+The FIR work is done by time-multiplexed engines. Job ``j = 2c + h`` computes
+output ``2n + h`` of channel ``c`` and runs on engine ``j mod E`` in schedule
+cycle ``s = floor(j / E)``, where ``E`` is the number of engines. Schedule
+cycle ``s`` of crossing ``n`` is cycle ``T(n) + 5 + s``. Each enabled channel
+is served exactly once per half-crossing, and the jobs of masked channels are
+skipped.
+
+Coefficient banks
+-----------------
+
+The active bank is one bit for the whole block, 0 after ``presetn``, which
+also drops a pending swap. ``rst_n`` changes neither. Writing 1
+to ``BANK_SWAP.SWAP`` requests a swap. The request sets ``STATUS.SWAP_PENDING``
+and takes effect for the first crossing ``n`` with ``T(n) + 3`` at or after
+the access cycle of the write, so both outputs of a crossing always use one
+bank. A second request while one is pending has no further effect. The bank of
+each crossing is sent in its frame header.
+
+The peak decision of the first crossing after a swap compares outputs of both
+banks. This is intended and is not suppressed.
+
+A write to a coefficient of the active bank applies to every job whose
+schedule cycle comes after the access cycle of the write (that is, the job in
+schedule cycle ``s`` of crossing ``n`` uses the new value when the access cycle
+is at or before ``T(n) + 4 + s``). Software that needs every output of a
+crossing to use one coefficient set writes the inactive bank and swaps.
+
+Peak detection
+--------------
+
+Output ``m`` of a channel fires when ``f[m] > f[m-1]`` and
+``f[m] >= f[m+1]``. For the first crossing after ``rst_n``, the outputs of the
+crossing before are taken as 0 with clear saturation flags. The energy of crossing ``n`` is taken from outputs
+``2n - 1`` and ``2n``, of which at most one can fire. If neither fires the
+energy is 0.
+
+Energy
+------
+
+The fired output ``f`` gives the LUT address as follows.
+
+#. Clip: ``v = max(f, 0)``.
+#. Scale: ``v = floor(v / 2^SCALE)`` with ``SCALE`` from 0 to 15.
+#. Saturate: ``a = min(v, 1023)``.
+
+If ``a`` is 0 the energy is 0 and the LUT is not read. Otherwise the energy is
+entry ``a`` of the channel's calibration LUT. Entry 0 is never used.
+
+Saturation override
+-------------------
+
+A fired output whose saturation flag is set and whose LUT address is non-zero
+is forced to energy 255, but only once per run of saturated windows. Each
+channel keeps one bit ``USED``, cleared by ``rst_n``, at re-lock, and in every
+crossing in which the channel is masked. The outputs ``2n - 1`` and ``2n`` are
+then visited in that order, each as follows.
+
+#. If the output's saturation flag is clear, ``USED`` is cleared.
+#. Otherwise, if the output fires with a non-zero LUT address and ``USED`` is
+   clear, the energy is forced to 255 and ``USED`` is set.
+
+A fired output whose flag is set while ``USED`` is set takes its normal LUT
+value. ``USED`` follows these steps in warm-up crossings too. A saturated flat top therefore fires exactly once, and an undershoot or
+a noise peak later in the same saturated window is not raised to 255.
+
+Warm-up
+-------
+
+Each channel has a warm-up count. It is set to 16 by ``rst_n``, at re-lock
+(for crossing ``r``), and in every crossing in which the channel is masked. In
+every crossing in which the channel is enabled and the count is non-zero, the
+energy is forced to 0 and the count decrements. The first 16 crossings of an
+enabled channel after a core reset, a re-lock or an unmask therefore give
+energy 0, which covers the delay line, the filter window and the peak
+decision.
+
+Masking
+-------
+
+A channel is enabled when its ``MASK`` bit is 0. A masked channel stores no
+sample, runs no FIR job, reads no LUT entry and has energy 0 in every frame.
+
+Frames
+======
+
+Latency
+-------
+
+Beat 0 of the frame of crossing ``n`` leaves the block exactly
+``LATENCY_CYCLES`` = 33 cycles after the last input beat of crossing ``n``.
+``frame_start`` is therefore high in cycle ``T(n) + 7 + 33`` in the large build
+and ``T(n) + 1 + 33`` in the small build. The latency is the same for every
+channel, coefficient set and lane mode. A channel with delay ``d`` carries in
+the frame of crossing ``n`` the energy computed from the samples of crossing
+``n - d``.
+
+Layout and bit order
+--------------------
+
+A frame is a vector of ``11 x W`` bits, where ``W`` is the lane width. Its most
+significant bit is sent first: beat ``b`` carries bits
+``[11W - 1 - W*b -: W]`` of the vector. The fields follow in this order, most
+significant first.
+
+.. table:: Frame fields
+
+   ================  =============  =============  ===================================
+   Field             Large (bits)   Small (bits)   Content
+   ================  =============  =============  ===================================
+   Header            32             32             See Header
+   Energy            512            128            Channel 0 first, 8 bits each
+   Raw slot          144            176            See Raw slots
+   CRC               16             16             CRC-16 of all preceding bits
+   ================  =============  =============  ===================================
+
+In the large build, beat 0 holds the header and the energies of channels 0 to
+3. In the small build, beat 0 holds the header and beats 1 to 4 hold the
+energies.
+
+Header
+------
+
+The header fields are given in the following table. A sticky flag shows its
+status bit as an APB read with its access cycle at ``frame_start - 3`` would
+return it. An input error, command error or misaligned BCR at the ports in
+cycle ``t`` sets its status bit from cycle ``t + 2``, and a W1C write clears it
+from the cycle after its access cycle.
+
+.. table:: Header fields
+
+   ========  ==================  ============================================================
+   Bits      Field               Meaning
+   ========  ==================  ============================================================
+   31:20     XING                Crossing number
+   19:18     MODE                This lane's mode (0 filtered, 1 raw-only)
+   17:16     LANE                Lane number
+   15        RAW_VALID           The raw slot carries event data
+   14        RAW_FIRST           The raw slot is the header slot of an event
+   13        RAW_LAST            The raw slot is the last slot of an event
+   12        OVERFLOW            An accept was dropped since the previous frame
+   11        FROZEN              The raw history is frozen
+   10        PLAYBACK            The crossing was taken from the test memory
+   9         BANK                Coefficient bank of the crossing
+   8         WARMUP              An enabled channel's energy was forced to 0 by warm-up
+   7         SATURATED           An energy of the crossing was forced to 255
+   6         MISALIGNED          Sticky ``STATUS.MISALIGNED``
+   5         INPUT_ERROR         Sticky ``STATUS.INPUT_ERROR``
+   4         CMD_ERROR           Sticky ``STATUS.CMD_ERROR``
+   3:0       Reserved            Zero
+   ========  ==================  ============================================================
+
+CRC
+---
+
+The CRC is CRC-16 with polynomial 0x1021 and initial value 0xFFFF, no
+reflection and no final inversion (the check value of the ASCII string
+``123456789`` is 0x29B1). It covers every frame bit before it, most significant
+first.
+
+Lane modes
+----------
+
+Each lane has a mode in ``LANE_MODE``. The modes of all lanes are captured once
+per frame, in the cycle ``frame_start - 3``, and the captured set decides the
+content of that frame on every lane. A write whose access cycle is at or before
+``frame_start - 4`` applies to that frame.
+
+.. table:: Lane modes
+
+   ======  ============  ====================================================================
+   Code    Mode          Lane content
+   ======  ============  ====================================================================
+   0       Filtered      Header, energies, this lane's raw slot, CRC
+   1       Raw-only      Header, energy field zero, this lane's raw slot, CRC
+   2       Constant      Every beat is ``LANE_CONST`` repeated to the lane width
+   3       PRBS-31       Every bit follows the lane's own PRBS-31 sequence
+   ======  ============  ====================================================================
+
+The PRBS-31 sequence obeys ``bit[t] = bit[t - 31] XOR bit[t - 28]``. Bits are
+taken in time order, most significant bit of a beat first. Each lane has its
+own generator. It advances one beat per frame beat while the lane is in PRBS-31
+mode and holds otherwise, so the sequence continues across frames. Its state
+after ``rst_n`` is all ones. A receiver checks it by self-synchronising.
+
+Raw slots
+---------
+
+The raw path is specified in section Raw path. Until it carries data, every
+raw slot is zero and ``RAW_VALID``, ``RAW_FIRST``, ``RAW_LAST`` and
+``OVERFLOW`` are 0.
+
+Raw path
+========
+
+History
+-------
+
+The raw history records every input beat of every processed crossing (the ADC
+beat, or the test-memory beat during playback, with masked channels as zero)
+for 256 crossings. Each word is one beat of 384 bits. A beat whose channels are
+all masked is not written. A written-word map marks the words written since the
+last core reset or unfreeze, and a word whose map bit is clear reads as zero,
+both over APB and in events.
+
+The spy history records, for 128 crossings, both FIR outputs of every channel
+after its scale shift, saturated to 16 bits signed, and every energy.
+
+Both histories freeze on an accept (if enabled in ``FREEZE_CFG``) or on a
+software trigger (``FREEZE_CMD``) in crossing ``a``. They record crossing
+``a + 1`` and then stop writing. Software unfreezes a history through
+``FREEZE_CMD``. The unfreeze of the raw history is held pending, with recording
+stopped and the map kept, until every event accepted before the unfreeze
+request has been copied, because clearing the map earlier would deliver those
+events as zeros. Recording resumes at the crossing after the unfreeze takes
+effect. APB reads a history only while it is frozen. A read of a recording
+history completes with PSLVERR.
+
+Events
+------
+
+Each accept in crossing ``a`` latches ``LOOKBACK`` (0 to 200) and ``NSAMPLES``
+(2 to 8). The event holds, for every channel, the ``N`` raw samples that start
+at sample 0 of crossing ``a - LOOKBACK``. Up to eight events wait in the
+derandomizer. An accept that finds eight events is dropped, increments
+``OVERFLOW_COUNT`` and sets ``OVERFLOW`` in the next frame header. The event
+number counts every accept, dropped or not.
+
+Events are sent in accept order, each as one header slot followed by data
+slots. The header slot holds the crossing number, the event number, ``LB``,
+``N`` and flags (incomplete). The data slots hold each channel's ``N`` samples
+in channel order, 12 bits each, packed whole (12 samples per slot in the large
+build, 14 in the small build). In each frame, the lanes in filtered or raw-only
+mode take the next slots in lane order, and the lanes in other modes take
+none. The event in transmission always finishes. The readout does not advance
+while no frame is sent.
+
+Registers
+=========
+
+The APB slave decodes a 20-bit byte address. Every access is 32 bits wide.
+Register accesses complete with ``pready`` high in the first access cycle.
+Unmapped or unaligned addresses, writes to read-only registers and out-of-range
+values complete with ``pslverr`` high and change nothing. Reserved bits read as
+zero and are ignored on writes. A write takes effect at the end of its access
+cycle, and a read returns the value the register holds in its access cycle.
+
+Access types are RW (read and write), RO (read only), W1C (write 1 to clear),
+WO (write only, reads as zero) and RC (read, and any write clears the counter).
+Counters are 32 bits and stop at the largest value.
+
+Global registers
+----------------
+
+The global registers are listed in the following table.
+
+.. table:: Global registers
+
+   ========  ===============  ======  ============  ==========================================
+   Offset    Name             Type    Reset         Fields
+   ========  ===============  ======  ============  ==========================================
+   0x00000   ID               RO      0x42545047    Block identifier
+   0x00004   BUILD            RO      build         [7:0] channels, [15:8] engines, [19:16] lanes, [27:20] lane width
+   0x00008   LATENCY          RO      33            [7:0] ``LATENCY_CYCLES``
+   0x00010   STATUS           mixed   0             See STATUS fields
+   0x00014   BANK_SWAP        WO      0             [0] SWAP, write 1 to request a bank swap
+   0x00018   XING_NUM         RO      0             [11:0] number of the latest crossing started
+   0x00020   ORBIT_LEN        RW      3564          [11:0] orbit length, 0 gives PSLVERR
+   0x00024   BCR_OFFSET       RW      0             [11:0] number loaded by a BCR
+   0x00030   MASK0            RW      all ones      Channels 0 to 31 (0 to 15), 1 masks the channel
+   0x00034   MASK1            RW      0xFFFFFFFF    Channels 32 to 63 (large build only)
+   0x00040   LANE_MODE        RW      0             [2l+1:2l] mode of lane l
+   0x00044   LANE_CONST0      RW      0             Constant of lane 0
+   0x00048   LANE_CONST1      RW      0             Constant of lane 1
+   0x0004C   LANE_CONST2      RW      0             Constant of lane 2 (large build only)
+   0x00080   MISALIGN_COUNT   RC      0             Misaligned BCRs
+   0x00084   INPUT_ERR_COUNT  RC      0             Cycles with an input error
+   0x00088   CMD_ERR_COUNT    RC      0             Cycles with a command error
+   0x0008C   TMR_ERR_COUNT    RC      0             Scrubs that found a copy mismatch
+   0x00090   L1A_COUNT        RC      0             Accepted L1A commands
+   0x00094   OVERFLOW_COUNT   RC      0             Dropped accepts
+   0x000C0   READOUT_CFG      RW      0x00000800    [7:0] LOOKBACK 0 to 200, [11:8] NSAMPLES 2 to 8
+   0x000C4   FREEZE_CFG       RW      0             [0] raw on accept, [1] spy on accept
+   0x000C8   FREEZE_CMD       WO      0             [0] trigger raw, [1] trigger spy, [2] unfreeze raw, [3] unfreeze spy
+   0x000CC   EVENT_NUM        RO      0             [15:0] number of the next accept
+   0x000E0   PLAYBACK_CFG     RW      0             [4:0] crossings minus 1, [8] loop
+   0x000E4   PLAYBACK_CMD     WO      0             [0] arm, [1] start, [2] stop
+   ========  ===============  ======  ============  ==========================================
+
+The STATUS fields are listed in the following table. The counters and the W1C
+flags are cleared by ``rst_n``.
+
+.. table:: STATUS fields
+
+   =====  ==================  ======  ==============================================
+   Bit    Name                Type    Meaning
+   =====  ==================  ======  ==============================================
+   0      LOCKED              RO      The crossing timer is locked
+   1      RESYNC_PENDING      RO      A resync waits for the next strobe
+   2      BANK                RO      Active coefficient bank
+   3      SWAP_PENDING        RO      A bank swap is requested
+   8      MISALIGNED          W1C     A BCR came at an unexpected count
+   9      INPUT_ERROR         W1C     An input error was seen
+   10     CMD_ERROR           W1C     A command error was seen
+   11     OVERFLOW            W1C     An accept was dropped
+   16     RAW_FROZEN          RO      The raw history is frozen
+   17     SPY_FROZEN          RO      The spy history is frozen
+   18     PLAYBACK            RO      Playback is running
+   =====  ==================  ======  ==============================================
+
+Channel registers
+-----------------
+
+Each channel ``c`` has one configuration register at ``0x01000 + 4c`` with the
+fields of the following table. All are 0 after ``presetn``.
+
+.. table:: CH_CFG fields
+
+   =======  ============  ==============================================
+   Bits     Name          Meaning
+   =======  ============  ==============================================
+   11:0     PEDESTAL      Subtracted from every kept sample
+   12       PHASE_SEL     0 keeps samples 0 and 2, 1 keeps samples 1 and 3
+   18:16    DELAY         Delay in crossings, 0 to 7
+   23:20    SCALE         Right shift of the clipped FIR output, 0 to 15
+   =======  ============  ==============================================
+
+Tap ``k`` of bank ``b`` of channel ``c`` is at ``0x02000 + 0x800*b + 0x20*c +
+4k``, bits [9:0], signed, and reads back zero-extended. It is 0 after
+``presetn``.
+
+Memories
+--------
+
+The memories reached over APB are listed in the following table. They are not
+reset.
+
+.. table:: Memory windows
+
+   ===================  =======================================  ==========================================
+   Memory               Address                                  Data
+   ===================  =======================================  ==========================================
+   Calibration LUT      ``0x40000 + 0x1000*c + 4e``              [7:0] entry ``e`` (0 to 1023) of channel ``c``
+   Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31)
+   Raw history          ``0xA0000 + 0x40*(8x + k) + 4w``         Word ``w`` of beat ``k`` of history crossing ``x`` (0 to 255)
+   Spy history          ``0xC0000 + 8*(64x + c) + 4h``           ``h`` = 0: both FIR outputs [31:16] odd, [15:0] even; ``h`` = 1: [7:0] energy
+   ===================  =======================================  ==========================================
+
+Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
+
+A calibration LUT access has ``pready`` high at most ``LUT_ACCESS_MAX`` = 16
+cycles after its first access cycle, because it waits for an idle cycle of its
+bank. An APB
+write to a LUT entry is performed before ``pready`` rises. A chain read of that
+entry in the same crossing may see the old or the new value, and every chain
+read after ``pready`` sees the new value. A LUT access while ``rst_n`` is low
+completes with PSLVERR.
+
+Configuration timing
+--------------------
+
+Every configuration field is taken at one point per crossing, given in the
+following table. ``k`` is the channel's beat and ``s`` the schedule cycle of
+the channel's job ``2c + 1``. A write applies when its access cycle is at or
+before the cycle given.
+
+.. table:: When configuration applies to crossing n
+
+   ==========================================  ==================================
+   Field                                       Last access cycle that applies
+   ==========================================  ==================================
+   MASK, PEDESTAL, PHASE_SEL, DELAY            ``T(n) + k``
+   Coefficients (job in schedule cycle s)      ``T(n) + 4 + s``
+   SCALE                                       ``T(n) + 10 + s``
+   BANK_SWAP                                   ``T(n) + 3``
+   LANE_MODE, LANE_CONST                       ``frame_start - 4``
+   ORBIT_LEN, BCR_OFFSET                       ``T(n) - 1``
+   ==========================================  ==================================
+
+Configuration protection
+------------------------
+
+Every configuration field is held in three copies and read through a majority
+voter. Every 1,024 cycles all copies are rewritten with the voted value. A
+scrub that finds any copy different from the voted value increments
+``TMR_ERR_COUNT``. The copies are kept apart through synthesis and layout. The
+testbench reaches them as ``copy_q`` in each instance of ``btp_tmr_reg``.
+
+Requests that meet
+==================
+
+Where two requests can meet on one resource, the outcome is given in the
+following table.
+
+.. table:: Concurrent requests
+
+   ==============================================  ==================================================
+   Case                                            Outcome
+   ==============================================  ==================================================
+   APB LUT access and chain read, one bank         The chain read keeps its cycle, the APB access waits
+   APB LUT write and chain read, one entry         Old or new value in that crossing, new afterwards
+   Coefficient write to the active bank            Applies from the next job of that channel
+   Two bank-swap requests before the boundary      One swap
+   Command error and resync in one cycle           Both ignored, error counted
+   Scrub and APB write to one register             The write wins, the copies take the written value
+   Resync and strobe in one cycle                  Resync is pending, the strobe is the old timing's
+   W1C or RC clear and a new event in one cycle    The event wins (flag set, counter 1)
+   Freeze trigger while frozen                     No effect
+   Unfreeze while events wait to be copied         Unfreeze held until they are copied
+   ==============================================  ==================================================

@@ -1,0 +1,46 @@
+// =============================================================================
+// btp_cfg_if.sv : voted configuration to the datapath units
+// =============================================================================
+
+interface btp_cfg_if;
+  import btp_pkg::*;
+
+  // Channel fields
+  logic [NUM_CHANNELS-1:0]                                mask;
+  logic [NUM_CHANNELS-1:0][PEDESTAL_W-1:0]                pedestal;
+  logic [NUM_CHANNELS-1:0]                                phase_sel;
+  logic [NUM_CHANNELS-1:0][DELAY_W-1:0]                   delay;
+  logic [NUM_CHANNELS-1:0][SCALE_W-1:0]                   scale;
+  logic [BANKS-1:0][NUM_CHANNELS-1:0][TAPS-1:0][COEF_W-1:0] coef;
+
+  // Lane fields
+  logic [NUM_LANES-1:0][LANE_MODE_W-1:0]                  lane_mode;
+  logic [NUM_LANES-1:0][LANE_CONST_W-1:0]                 lane_const;
+
+  modport control(
+    output mask,
+    output pedestal,
+    output phase_sel,
+    output delay,
+    output scale,
+    output coef,
+    output lane_mode,
+    output lane_const
+  );
+
+  modport ingress(
+    input mask,
+    input pedestal,
+    input phase_sel,
+    input delay
+  );
+
+  modport fir(input coef);
+
+  modport peak(input scale);
+
+  modport framer(
+    input lane_mode,
+    input lane_const
+  );
+endinterface
