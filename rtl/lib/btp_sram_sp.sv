@@ -1,0 +1,90 @@
+// =============================================================================
+// btp_sram_sp.sv : one-port RAM wrapper
+// =============================================================================
+
+module btp_sram_sp #(
+  parameter int unsigned DEPTH  = 1024,
+  parameter int unsigned WIDTH  = 8,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              chip_en,
+  input  logic              write_en,
+  input  logic [ADDR_W-1:0] addr,
+  input  logic [WIDTH-1:0]  write_data,
+  output logic [WIDTH-1:0]  read_data
+);
+
+  // Read data is valid only in the cycle after a read access, as on the
+  // macros, whose outputs are undefined after a cycle without chip enable.
+
+  logic ram_clk;
+
+  btp_clock_gate u_gate (
+    .clk      (clk),
+    .enable   (chip_en),
+    .gated_clk(ram_clk)
+  );
+
+`ifdef BTP_ASAP7
+  localparam int unsigned TILE_DEPTH  = 512;
+  localparam int unsigned TILE_WIDTH  = 8;
+  localparam int unsigned TILE_ADDR_W = 9;
+  localparam bit          USE_MACROS  = (DEPTH * WIDTH > 4096);
+
+  if (USE_MACROS) begin : g_macro
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+    logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_data;
+    logic [ROW_W-1:0]                     row_sel;
+    logic [ROW_W-1:0]                     row_sel_q;
+    logic [COLS*TILE_WIDTH-1:0]           write_wide;
+
+    assign row_sel    = ROW_W'(addr >> TILE_ADDR_W);
+    assign write_wide = (COLS * TILE_WIDTH)'(write_data);
+
+    always_ff @(posedge ram_clk) begin
+      row_sel_q <= row_sel;
+    end
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        fakeram_512x8 u_macro (
+          .clk    (ram_clk),
+          .ce_in  (row_sel == ROW_W'(row)),
+          .we_in  (write_en),
+          .addr_in(addr[TILE_ADDR_W-1:0]),
+          .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+          .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+        );
+      end
+    end
+
+    assign read_data = WIDTH'(tile_data[row_sel_q]);
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem [DEPTH];
+
+    always_ff @(posedge ram_clk) begin
+      if (write_en) begin
+        mem[addr] <= write_data;
+      end else begin
+        read_data <= mem[addr];
+      end
+    end
+  end
+`else
+  // Behavioural model
+  logic [WIDTH-1:0] mem [DEPTH];
+
+  always_ff @(posedge ram_clk) begin
+    if (write_en) begin
+      mem[addr] <= write_data;
+    end else begin
+      read_data <= mem[addr];
+    end
+  end
+`endif
+
+endmodule
