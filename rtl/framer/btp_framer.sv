@@ -1,0 +1,215 @@
+// =============================================================================
+// btp_framer.sv : energy store, frame build and output lanes
+// =============================================================================
+
+module btp_framer (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+           btp_cfg_if.framer                                                cfg,
+           btp_energy_if.sink                                               energies,
+           btp_frame_if.framer                                              frame,
+    output logic               [btp_pkg::NUM_LANES*btp_pkg::LANE_WIDTH-1:0] lane_data,
+    output logic                                                            frame_start
+);
+  import btp_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Widths and fields
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BEAT_COUNT_W = $clog2(FRAME_BEATS);
+  localparam int unsigned LANE_NUM_W = 2;
+  localparam int unsigned RESERVED_W = 4;
+  localparam logic [BEAT_COUNT_W-1:0] FIRST_FRAME_BEAT = '0;
+  localparam logic [BEAT_COUNT_W-1:0] LAST_FRAME_BEAT = BEAT_COUNT_W'(FRAME_BEATS - 1);
+
+  typedef struct packed {
+    logic [XING_W-1:0]      xing;
+    logic [LANE_MODE_W-1:0] mode;
+    logic [LANE_NUM_W-1:0]  lane;
+    logic                   raw_valid;
+    logic                   raw_first;
+    logic                   raw_last;
+    logic                   overflow;
+    logic                   frozen;
+    logic                   playback;
+    logic                   bank;
+    logic                   warmup;
+    logic                   saturated;
+    logic                   misaligned;
+    logic                   input_error;
+    logic                   cmd_error;
+    logic [RESERVED_W-1:0]  reserved;
+  } header_t;
+
+  typedef logic [FRAME_BEATS-1:0][LANE_WIDTH-1:0] frame_beats_t;
+
+  if ($bits(header_t) != HEADER_W) begin : g_bad_header
+    $error("btp_framer: header fields do not fill HEADER_W");
+  end
+
+  // Energy bits of each beat, beat 0 in the top word
+  localparam frame_beats_t ENERGY_MASK = {
+    {HEADER_W{1'b0}}, {ENERGY_FIELD_W{1'b1}}, {RAW_SLOT_W{1'b0}}, {CRC_W{1'b0}}
+  };
+
+  // ---------------------------------------------------------------------------
+  // Frame start and read beat counter
+  // ---------------------------------------------------------------------------
+  // A start is taken in the cycle of the last read beat, so back-to-back
+  // frames leave no idle cycle on the lanes.
+  logic                    read_valid_q;
+  logic [BEAT_COUNT_W-1:0] read_beat_q;
+  logic                    read_first;
+  logic                    read_last;
+  logic                    start_accept;
+
+  assign read_first   = (read_beat_q == FIRST_FRAME_BEAT);
+  assign read_last    = (read_beat_q == LAST_FRAME_BEAT);
+  assign start_accept = frame.start && !(read_valid_q && !read_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_beat_q  <= '0;
+    end else if (start_accept) begin
+      read_valid_q <= 1'b1;
+      read_beat_q  <= '0;
+    end else if (read_valid_q) begin
+      read_valid_q <= !read_last;
+      read_beat_q  <= read_last ? '0 : read_beat_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and lane configuration capture
+  // ---------------------------------------------------------------------------
+  logic [   SLOT_W-1:0]                   slot_q;
+  logic [   XING_W-1:0]                   xing_q;
+  logic                                   bank_q;
+  logic                                   misaligned_q;
+  logic                                   input_error_q;
+  logic                                   cmd_error_q;
+  logic [NUM_LANES-1:0][ LANE_MODE_W-1:0] mode_q;
+  logic [NUM_LANES-1:0][LANE_CONST_W-1:0] const_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_q        <= '0;
+      xing_q        <= '0;
+      bank_q        <= 1'b0;
+      misaligned_q  <= 1'b0;
+      input_error_q <= 1'b0;
+      cmd_error_q   <= 1'b0;
+      mode_q        <= '0;
+    end else if (start_accept) begin
+      slot_q        <= frame.slot;
+      xing_q        <= frame.xing_num;
+      bank_q        <= frame.bank;
+      misaligned_q  <= frame.misaligned;
+      input_error_q <= frame.input_error;
+      cmd_error_q   <= frame.cmd_error;
+      mode_q        <= cfg.lane_mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_accept) begin
+      const_q <= cfg.lane_const;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Energy store
+  // ---------------------------------------------------------------------------
+  logic [NUM_CHANNELS-1:0][ENERGY_W-1:0] read_energy;
+  logic                                  read_saturated;
+  logic                                  read_warmup;
+
+  btp_energy_store u_store (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .energies      (energies),
+      .read_slot     (slot_q),
+      .read_energy   (read_energy),
+      .read_saturated(read_saturated),
+      .read_warmup   (read_warmup)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Shared beat, energies at their frame positions (read stage)
+  // ---------------------------------------------------------------------------
+  logic         [ENERGY_FIELD_W-1:0] energy_field;
+  frame_beats_t                      field_frame;
+  logic         [    LANE_WIDTH-1:0] field_beat;
+  logic         [    LANE_WIDTH-1:0] energy_mask;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_field
+    assign energy_field[ENERGY_FIELD_W-1-ENERGY_W*channel-:ENERGY_W] = read_energy[channel];
+  end
+
+  assign field_frame = {HEADER_W'(0), energy_field, RAW_SLOT_W'(0), CRC_W'(0)};
+  assign field_beat  = field_frame[LAST_FRAME_BEAT-read_beat_q];
+  assign energy_mask = ENERGY_MASK[LAST_FRAME_BEAT-read_beat_q];
+
+  // ---------------------------------------------------------------------------
+  // Beat and output stage control
+  // ---------------------------------------------------------------------------
+  logic beat_valid_q;
+  logic beat_first_q;
+  logic beat_last_q;
+  logic out_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_first_q <= 1'b0;
+      beat_last_q  <= 1'b0;
+      out_valid_q  <= 1'b0;
+      frame_start  <= 1'b0;
+    end else begin
+      beat_valid_q <= read_valid_q;
+      beat_first_q <= read_valid_q && read_first;
+      beat_last_q  <= read_valid_q && read_last;
+      out_valid_q  <= beat_valid_q;
+      frame_start  <= beat_valid_q && beat_first_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    header_t header;
+
+    always_comb begin
+      header             = '0;
+      header.xing        = xing_q;
+      header.mode        = mode_q[lane];
+      header.lane        = LANE_NUM_W'(lane);
+      header.bank        = bank_q;
+      header.warmup      = read_warmup;
+      header.saturated   = read_saturated;
+      header.misaligned  = misaligned_q;
+      header.input_error = input_error_q;
+      header.cmd_error   = cmd_error_q;
+    end
+
+    btp_lane_tx u_lane (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .mode       (mode_q[lane]),
+        .lane_const (const_q[lane]),
+        .header     (header),
+        .field_beat (field_beat),
+        .energy_mask(energy_mask),
+        .read_valid (read_valid_q),
+        .read_first (read_first),
+        .beat_valid (beat_valid_q),
+        .beat_first (beat_first_q),
+        .beat_last  (beat_last_q),
+        .out_valid  (out_valid_q),
+        .lane_data  (lane_data[lane*LANE_WIDTH+:LANE_WIDTH])
+    );
+  end
+
+endmodule

@@ -1,0 +1,206 @@
+// =============================================================================
+// btp_framer_checker.sv : bound assertions for btp_framer
+// =============================================================================
+
+module btp_framer_checker
+  import btp_pkg::*;
+(
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          frame_start_in,
+    input logic [              SLOT_W-1:0]               frame_slot,
+    input logic                                          energy_active,
+    input logic [             SCHED_W-1:0]               energy_sched,
+    input logic [              SLOT_W-1:0]               energy_slot,
+    input logic [        ENERGY_PORTS-1:0]               energy_we,
+    input logic [        ENERGY_PORTS-1:0][CH_IDX_W-1:0] energy_channel,
+    input logic                                          frame_start,
+    input logic [NUM_LANES*LANE_WIDTH-1:0]               lane_data
+);
+
+  localparam int unsigned BEAT_COUNT_W = $clog2(FRAME_BEATS + 1);
+  localparam logic [BEAT_COUNT_W-1:0] FULL_GAP = BEAT_COUNT_W'(FRAME_BEATS);
+
+  typedef logic [SLOTS-1:0][NUM_CHANNELS-1:0] slot_channels_t;
+
+  // Frame beat that carries a channel
+  function automatic int unsigned channel_beat(input int unsigned channel);
+    return (HEADER_W + ENERGY_W * channel) / LANE_WIDTH;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference frame control
+  // ---------------------------------------------------------------------------
+  // Beat b of the slot is read in cycle b + 1 after the accepted start, as in
+  // the read stage of the framer.
+  logic [BEAT_COUNT_W-1:0] gap_q;
+  logic                    start_taken;
+  logic                    read_valid_q;
+  logic [BEAT_COUNT_W-1:0] read_beat_q;
+  logic [      SLOT_W-1:0] read_slot_q;
+  logic [BEAT_COUNT_W-1:0] out_left_q;
+
+  assign start_taken = frame_start_in && (gap_q >= FULL_GAP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q        <= FULL_GAP;
+      read_valid_q <= 1'b0;
+      read_beat_q  <= '0;
+      read_slot_q  <= '0;
+      out_left_q   <= '0;
+    end else begin
+      if (start_taken) begin
+        gap_q <= BEAT_COUNT_W'(1);
+      end else if (gap_q < FULL_GAP) begin
+        gap_q <= gap_q + 1'b1;
+      end
+
+      if (start_taken) begin
+        read_valid_q <= 1'b1;
+        read_beat_q  <= '0;
+        read_slot_q  <= frame_slot;
+      end else if (read_valid_q) begin
+        read_valid_q <= (read_beat_q != BEAT_COUNT_W'(FRAME_BEATS - 1));
+        read_beat_q  <= read_beat_q + 1'b1;
+      end
+
+      if (frame_start) begin
+        out_left_q <= BEAT_COUNT_W'(FRAME_BEATS - 1);
+      end else if (out_left_q != '0) begin
+        out_left_q <= out_left_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store writes, reads and pending reads
+  // ---------------------------------------------------------------------------
+  slot_channels_t write_hit;
+  slot_channels_t reading_now;
+  slot_channels_t crossing_first;
+  slot_channels_t pending_q;
+  slot_channels_t written_q;
+  logic           slot_complete;
+
+  always_comb begin
+    write_hit      = '0;
+    reading_now    = '0;
+    crossing_first = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        for (int port = 0; port < ENERGY_PORTS; port++) begin
+          if (energy_active && (int'(energy_slot) == slot) && energy_we[port] &&
+              (int'(energy_channel[port]) == channel)) begin
+            write_hit[slot][channel] = 1'b1;
+          end
+        end
+        reading_now[slot][channel] = read_valid_q && (int'(read_slot_q) == slot) &&
+            (int'(read_beat_q) == channel_beat(channel));
+        crossing_first[slot][channel] = energy_active && (int'(energy_slot) == slot) &&
+            (energy_sched == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    slot_complete = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (int'(frame_slot) == slot) begin
+        slot_complete = &written_q[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      written_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (start_taken && (int'(frame_slot) == slot)) begin
+          pending_q[slot] <= '1;
+        end else begin
+          pending_q[slot] <= pending_q[slot] & ~reading_now[slot];
+        end
+      end
+      written_q <= (written_q & ~crossing_first) | write_hit;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and write port inputs
+  // ---------------------------------------------------------------------------
+  a_start_not_in_frame :
+  assert property (frame_start_in |-> (gap_q >= FULL_GAP));
+
+  a_frame_slot_range :
+  assert property (frame_start_in |-> (int'(frame_slot) < SLOTS));
+
+  a_energy_slot_range :
+  assert property (energy_active |-> (int'(energy_slot) < SLOTS));
+
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_port
+    a_energy_channel_range :
+    assert property (
+      energy_active && energy_we[port] |-> (int'(energy_channel[port]) < NUM_CHANNELS)
+    );
+
+    for (genvar other = port + 1; other < ENERGY_PORTS; other++) begin : g_other
+      a_energy_ports_distinct :
+      assert property (
+        energy_active && energy_we[port] && energy_we[other] |->
+          (energy_channel[port] != energy_channel[other])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store slots
+  // ---------------------------------------------------------------------------
+  // A write in the read cycle itself is safe, because the read takes the
+  // value held before that edge.
+  a_no_write_before_read :
+  assert property ((write_hit & pending_q & ~reading_now) == '0);
+
+  a_write_once_per_crossing :
+  assert property ((write_hit & written_q & ~crossing_first) == '0);
+
+  a_frame_slot_written :
+  assert property (start_taken |-> slot_complete);
+
+  // ---------------------------------------------------------------------------
+  // Frame start and idle lanes
+  // ---------------------------------------------------------------------------
+  a_start_to_frame :
+  assert property (start_taken |-> ##FRAMER_LEAD frame_start);
+
+  a_frame_has_start :
+  assert property (frame_start |-> $past(start_taken, FRAMER_LEAD));
+
+  a_frame_spacing :
+  assert property (frame_start |=> !frame_start [* FRAME_BEATS - 1]);
+
+  a_idle_lanes_zero :
+  assert property (!frame_start && (out_left_q == '0) |-> (lane_data == '0));
+
+endmodule
+
+bind btp_framer btp_framer_checker u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .frame_start_in(frame.start),
+    .frame_slot    (frame.slot),
+    .energy_active (energies.active),
+    .energy_sched  (energies.sched),
+    .energy_slot   (energies.slot),
+    .energy_we     (energies.we),
+    .energy_channel(energies.channel),
+    .frame_start   (frame_start),
+    .lane_data     (lane_data)
+);
