@@ -124,11 +124,38 @@ package btp_pkg;
   localparam int unsigned BANK_SWAP_PHASE  = (SCHED_PHASE0 + PHASES - 1) % PHASES;
 
   // ---------------------------------------------------------------------------
+  // Raw path
+  // ---------------------------------------------------------------------------
+  localparam int unsigned HIST_XINGS       = 256;
+  localparam int unsigned HIST_POS_W       = 8;
+  localparam int unsigned HIST_WORDS       = HIST_XINGS * BEATS;
+  localparam int unsigned HIST_ADDR_W      = HIST_POS_W + BEAT_IDX_W;
+  localparam int unsigned HIST_READ_LAT    = 2;
+  localparam int unsigned SPY_XINGS        = 128;
+  localparam int unsigned SPY_POS_W        = 7;
+  localparam int unsigned SPY_W            = 16;
+  localparam int unsigned XING_SEQ_W       = 16;
+  localparam int unsigned LOOKBACK_W       = 8;
+  localparam int unsigned LOOKBACK_MAX     = 200;
+  localparam int unsigned NSAMPLES_W       = 4;
+  localparam int unsigned NSAMPLES_MIN     = 2;
+  localparam int unsigned NSAMPLES_MAX     = 8;
+  localparam int unsigned EVENTS           = 8;
+  localparam int unsigned EVENT_NUM_W      = 16;
+  localparam int unsigned EVENT_COUNT_W    = 8;
+  localparam int unsigned RECORD_WORDS     = 2 * BEATS;
+  localparam int unsigned SLOT_SAMPLES     = RAW_SLOT_W / ADC_W;
+  localparam int unsigned SLOT_COUNT_W     = 2;
+
+  // ---------------------------------------------------------------------------
   // APB and memory access
   // ---------------------------------------------------------------------------
   localparam int unsigned APB_ADDR_W       = 20;
   localparam int unsigned APB_DATA_W       = 32;
   localparam int unsigned LUT_MEM_ADDR_W   = CH_IDX_W + LUT_ADDR_W;
+  localparam int unsigned WORD_IDX_W       = 4;
+  localparam int unsigned RAW_MEM_ADDR_W   = HIST_ADDR_W + WORD_IDX_W;
+  localparam int unsigned SPY_MEM_ADDR_W   = SPY_POS_W + CH_IDX_W + 1;
   // LUT_ACCESS_MAX is read by the checkers and testbenches only
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned LUT_ACCESS_MAX   = 16;
@@ -147,6 +174,20 @@ package btp_pkg;
 
   function automatic int unsigned lut_bank(input int unsigned channel);
     return channel % LUT_BANKS;
+  endfunction
+
+  // Schedule cycle and energy port in which a channel completes
+  function automatic int unsigned channel_sched(input int unsigned channel);
+    return (HALVES * channel + 1) / NUM_ENGINES;
+  endfunction
+
+  function automatic int unsigned channel_port(input int unsigned channel);
+    return ((HALVES * channel + 1) % NUM_ENGINES) / HALVES;
+  endfunction
+
+  // Stage-A phases free of raw-history writes
+  function automatic logic is_copy_phase(input logic [PHASE_W-1:0] phase);
+    return (phase == 0) || (phase > PHASE_W'(BEATS));
   endfunction
 
 endpackage

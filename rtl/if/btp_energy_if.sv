@@ -13,6 +13,8 @@ interface btp_energy_if;
   logic [ENERGY_PORTS-1:0][ENERGY_W-1:0]  energy;
   logic [ENERGY_PORTS-1:0]                sat;
   logic [ENERGY_PORTS-1:0]                warm;
+  logic [ENERGY_PORTS-1:0][SPY_W-1:0]     spy_even;
+  logic [ENERGY_PORTS-1:0][SPY_W-1:0]     spy_odd;
 
   modport source(
     output active,
@@ -22,7 +24,9 @@ interface btp_energy_if;
     output channel,
     output energy,
     output sat,
-    output warm
+    output warm,
+    output spy_even,
+    output spy_odd
   );
 
   modport sink(
@@ -33,6 +37,18 @@ interface btp_energy_if;
     input channel,
     input energy,
     input sat,
-    input warm
+    input warm,
+    input spy_even,
+    input spy_odd
+  );
+
+  modport spy(
+    input active,
+    input sched,
+    input we,
+    input channel,
+    input energy,
+    input spy_even,
+    input spy_odd
   );
 endinterface

@@ -12,6 +12,7 @@ interface btp_frame_if;
   logic                 misaligned;
   logic                 input_error;
   logic                 cmd_error;
+  logic                 frozen;
 
   modport control(
     output start,
@@ -20,7 +21,8 @@ interface btp_frame_if;
     output bank,
     output misaligned,
     output input_error,
-    output cmd_error
+    output cmd_error,
+    output frozen
   );
 
   modport framer(
@@ -30,6 +32,7 @@ interface btp_frame_if;
     input bank,
     input misaligned,
     input input_error,
-    input cmd_error
+    input cmd_error,
+    input frozen
   );
 endinterface

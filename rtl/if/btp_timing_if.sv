@@ -10,13 +10,15 @@ interface btp_timing_if;
   logic [SLOT_W-1:0]   slot;
   logic                relock;
   logic                bank;
+  logic [XING_W-1:0]   xing_num;
 
   modport control(
     output locked,
     output phase,
     output slot,
     output relock,
-    output bank
+    output bank,
+    output xing_num
   );
 
   modport unit(
@@ -24,6 +26,7 @@ interface btp_timing_if;
     input phase,
     input slot,
     input relock,
-    input bank
+    input bank,
+    input xing_num
   );
 endinterface
