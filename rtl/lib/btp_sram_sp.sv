@@ -27,38 +27,67 @@ module btp_sram_sp #(
   );
 
 `ifdef BTP_ASAP7
-  localparam int unsigned TILE_DEPTH  = 512;
-  localparam int unsigned TILE_WIDTH  = 8;
-  localparam int unsigned TILE_ADDR_W = 9;
-  localparam bit          USE_MACROS  = (DEPTH * WIDTH > 4096);
+  // Macro choice by shape: byte-wide arrays on 512x8, shallow wide arrays on
+  // 128x64, the rest on 2048x39.
+  localparam int unsigned MACRO      = (WIDTH <= 8) ? 0 : ((DEPTH <= 128) ? 1 : 2);
+  localparam int unsigned TILE_DEPTH = (MACRO == 0) ? 512 : ((MACRO == 1) ? 128 : 2048);
+  localparam int unsigned TILE_WIDTH = (MACRO == 0) ? 8 : ((MACRO == 1) ? 64 : 39);
+  localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam bit          USE_MACROS = (DEPTH * WIDTH > 4096);
 
   if (USE_MACROS) begin : g_macro
-    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS  = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS  = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_data;
     logic [ROW_W-1:0]                     row_sel;
     logic [ROW_W-1:0]                     row_sel_q;
     logic [COLS*TILE_WIDTH-1:0]           write_wide;
+    logic [TILE_ADDR_W-1:0]               tile_addr;
 
     assign row_sel    = ROW_W'(addr >> TILE_ADDR_W);
     assign write_wide = (COLS * TILE_WIDTH)'(write_data);
+    assign tile_addr  = TILE_ADDR_W'(addr);
 
     always_ff @(posedge ram_clk) begin
       row_sel_q <= row_sel;
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_en;
+
+      assign row_en = (row_sel == ROW_W'(row));
+
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        fakeram_512x8 u_macro (
-          .clk    (ram_clk),
-          .ce_in  (row_sel == ROW_W'(row)),
-          .we_in  (write_en),
-          .addr_in(addr[TILE_ADDR_W-1:0]),
-          .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-          .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
-        );
+        if (MACRO == 0) begin : g_512x8
+          fakeram_512x8 u_macro (
+            .clk    (ram_clk),
+            .ce_in  (row_en),
+            .we_in  (write_en),
+            .addr_in(tile_addr),
+            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (MACRO == 1) begin : g_128x64
+          fakeram7_128x64 u_macro (
+            .clk    (ram_clk),
+            .ce_in  (row_en),
+            .we_in  (write_en),
+            .addr_in(tile_addr),
+            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_2048x39
+          fakeram7_2048x39 u_macro (
+            .clk    (ram_clk),
+            .ce_in  (row_en),
+            .we_in  (write_en),
+            .addr_in(tile_addr),
+            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
       end
     end
 

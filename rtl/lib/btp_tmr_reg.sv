@@ -18,12 +18,9 @@ module btp_tmr_reg #(
 
   localparam int unsigned COPIES = 3;
 
-  // The copies share every input, so synthesis would merge them into one
-  // flop. keep stops that, and the voter stays a real majority gate.
-  (* keep *) logic [COPIES-1:0][WIDTH-1:0] copy_q;
-
-  logic             copy_clk;
-  logic [WIDTH-1:0] next_value;
+  logic [COPIES-1:0][WIDTH-1:0] copy_value;
+  logic                         copy_clk;
+  logic [WIDTH-1:0]             next_value;
 
   // Copies clocked only on a write, a scrub or reset
   btp_clock_gate u_gate (
@@ -35,18 +32,20 @@ module btp_tmr_reg #(
   assign next_value = write_en ? write_data : value;
 
   for (genvar copy = 0; copy < COPIES; copy++) begin : g_copy
-    always_ff @(posedge copy_clk) begin
-      if (!rst_n) begin
-        copy_q[copy] <= RESET_VALUE;
-      end else begin
-        copy_q[copy] <= next_value;
-      end
-    end
+    btp_tmr_copy #(
+      .WIDTH      (WIDTH),
+      .RESET_VALUE(RESET_VALUE)
+    ) u_copy (
+      .clk       (copy_clk),
+      .rst_n     (rst_n),
+      .next_value(next_value),
+      .value     (copy_value[copy])
+    );
   end
 
   // Majority vote
-  assign value = (copy_q[0] & copy_q[1]) | (copy_q[1] & copy_q[2]) | (copy_q[0] & copy_q[2]);
+  assign value = (copy_value[0] & copy_value[1]) | (copy_value[1] & copy_value[2]) | (copy_value[0] & copy_value[2]);
 
-  assign mismatch = (copy_q[0] != value) || (copy_q[1] != value) || (copy_q[2] != value);
+  assign mismatch = (copy_value[0] != value) || (copy_value[1] != value) || (copy_value[2] != value);
 
 endmodule
