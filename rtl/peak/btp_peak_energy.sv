@@ -67,6 +67,17 @@ module btp_peak_energy
     return map;
   endfunction
 
+  // Arithmetic shift by SCALE, saturated to the spy width
+  function automatic logic [SPY_W-1:0] spy_value(input logic [FIR_W-1:0] value,
+                                                 input logic [SCALE_W-1:0] scale);
+    logic [FIR_W-1:0] shifted;
+    shifted = $signed(value) >>> scale;
+    if (shifted[FIR_W-1:SPY_W-1] == '0 || shifted[FIR_W-1:SPY_W-1] == '1) begin
+      return shifted[SPY_W-1:0];
+    end
+    return shifted[FIR_W-1] ? {1'b1, {(SPY_W - 1) {1'b0}}} : {1'b0, {(SPY_W - 1) {1'b1}}};
+  endfunction
+
   localparam port_map_t COMPLETES = completion_map();
   localparam channel_map_t PORT_CHANNEL = channel_map();
   localparam port_channels_t PORT_CHANNELS = port_channels();
@@ -324,6 +335,22 @@ module btp_peak_energy
       decide_value_q <= fire_early ? prev_late : first_value;
     end
 
+    // Spy outputs f[2n] and f[2n+1]
+    logic             decide_spy_clk;
+    logic [FIR_W-1:0] decide_even_q;
+    logic [FIR_W-1:0] decide_odd_q;
+
+    btp_clock_gate u_decide_spy_gate (
+        .clk      (clk),
+        .enable   (complete[port] && second_valid),
+        .gated_clk(decide_spy_clk)
+    );
+
+    always_ff @(posedge decide_spy_clk) begin
+      decide_even_q <= first_value;
+      decide_odd_q  <= second_value;
+    end
+
     // -------------------------------------------------------------------------
     // Clip, scale and saturate
     // -------------------------------------------------------------------------
@@ -382,6 +409,15 @@ module btp_peak_energy
       address_entry_q <= entry;
     end
 
+    // Spy outputs scaled with the energy, zero for a masked channel
+    logic [SPY_W-1:0] address_even_q;
+    logic [SPY_W-1:0] address_odd_q;
+
+    always_ff @(posedge address_flag_clk) begin
+      address_even_q <= decide_enabled_q ? spy_value(decide_even_q, scale) : '0;
+      address_odd_q  <= decide_enabled_q ? spy_value(decide_odd_q, scale) : '0;
+    end
+
     // The flags hold their last values between completions
     assign address_enabled[port] = stage_complete[STAGE_ADDRESS][port] && address_enabled_q;
     assign address_entry[port]   = address_entry_q;
@@ -434,10 +470,15 @@ module btp_peak_energy
         .gated_clk(lookup_clk)
     );
 
+    logic [SPY_W-1:0] lookup_even_q;
+    logic [SPY_W-1:0] lookup_odd_q;
+
     always_ff @(posedge lookup_clk) begin
       lookup_warm_q  <= port_warm[port];
       lookup_force_q <= saturated;
       lookup_read_q  <= port_read[port];
+      lookup_even_q  <= address_even_q;
+      lookup_odd_q   <= address_odd_q;
     end
 
     // -------------------------------------------------------------------------
@@ -445,6 +486,12 @@ module btp_peak_energy
     // -------------------------------------------------------------------------
     logic [ENERGY_W-1:0] energy;
     logic                output_clk;
+    logic [   SPY_W-1:0] output_even_q;
+    logic [   SPY_W-1:0] output_odd_q;
+    logic [CH_IDX_W-1:0] output_channel_q;
+    logic [ENERGY_W-1:0] output_energy_q;
+    logic                output_sat_q;
+    logic                output_warm_q;
 
     always_comb begin
       energy = '0;
@@ -462,11 +509,20 @@ module btp_peak_energy
     );
 
     always_ff @(posedge output_clk) begin
-      energies.channel[port] <= output_channel[port];
-      energies.energy[port]  <= energy;
-      energies.sat[port]     <= lookup_force_q;
-      energies.warm[port]    <= lookup_warm_q;
+      output_channel_q <= output_channel[port];
+      output_energy_q  <= energy;
+      output_sat_q     <= lookup_force_q;
+      output_warm_q    <= lookup_warm_q;
+      output_even_q    <= lookup_even_q;
+      output_odd_q     <= lookup_odd_q;
     end
+
+    assign energies.channel[port]  = output_channel_q;
+    assign energies.energy[port]   = output_energy_q;
+    assign energies.sat[port]      = output_sat_q;
+    assign energies.warm[port]     = output_warm_q;
+    assign energies.spy_even[port] = output_even_q;
+    assign energies.spy_odd[port]  = output_odd_q;
   end
 
   always_comb begin
@@ -572,6 +628,13 @@ module btp_peak_energy
   logic                 access_bank_clk;
 
   assign access_channel = lut_access.addr[LUT_ADDR_W+:CH_W];
+
+  // The control unit rejects channels beyond the build, so the upper channel
+  // bits of the small build are always zero.
+  if (CH_W < CH_IDX_W) begin : g_unused_channel_bits
+    logic unused_channel_bits;
+    assign unused_channel_bits = ^lut_access.addr[LUT_MEM_ADDR_W-1:LUT_ADDR_W+CH_W];
+  end
   assign access_bank    = access_channel[BANK_W-1:0];
   assign access_word    = {access_channel[CH_W-1:BANK_W], lut_access.addr[LUT_ADDR_W-1:0]};
   assign access_start   = rst_n && lut_access.req && !access_done_q;
