@@ -1,0 +1,413 @@
+// =============================================================================
+// btp_raw_history.sv : raw beat ring, word map and freeze
+// =============================================================================
+
+module btp_raw_history
+  import btp_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  xing_start,
+    input logic [   PHASE_W-1:0] phase,
+    input logic [XING_SEQ_W-1:0] current_seq,
+    input logic [    XING_W-1:0] xing_num,
+
+    // Input beats
+    input logic                  beat_valid,
+    input logic [BEAT_IDX_W-1:0] beat,
+    input logic                  beat_enabled,
+    input logic [    BEAT_W-1:0] beat_data,
+
+    // Copy reads
+    input  logic                   read_req,
+    input  logic [HIST_ADDR_W-1:0] read_addr,
+    output logic                   read_valid,
+    output logic [     BEAT_W-1:0] read_data,
+
+    // Recording state
+    output logic [   XING_SEQ_W-1:0] first_seq,
+    output logic [   XING_SEQ_W-1:0] last_seq,
+    output logic                     any_recorded,
+    output logic                     recording,
+    input  logic [EVENT_COUNT_W-1:0] events_accepted,
+    input  logic [EVENT_COUNT_W-1:0] events_copied,
+
+    // Freeze and status
+    input  logic                  freeze,
+    input  logic                  unfreeze,
+    output logic                  frozen,
+    output logic [HIST_POS_W-1:0] pos,
+    output logic [    XING_W-1:0] pos_xing,
+
+    // APB reads
+    input  logic                      access_req,
+    input  logic [RAW_MEM_ADDR_W-1:0] access_addr,
+    output logic                      access_ack,
+    output logic [    APB_DATA_W-1:0] access_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BEAT_SEL_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int unsigned WORD_ADDR_W = HIST_POS_W + BEAT_SEL_W;
+  localparam int unsigned BEAT_WORDS = BEAT_W / APB_DATA_W;
+
+  // The SRAM word address is {pos, beat}, which is BEATS * pos + beat only
+  // when the beat count is a power of two.
+  if ((1 << BEAT_SEL_W) != BEATS) begin : g_bad_beats
+    $error("btp_raw_history: BEATS must be a power of two");
+  end
+
+  typedef struct packed {
+    logic [HIST_POS_W-1:0] pos;
+    logic [BEAT_IDX_W-1:0] beat;
+  } hist_addr_t;
+
+  typedef struct packed {
+    logic [HIST_POS_W-1:0] pos;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [WORD_IDX_W-1:0] word;
+  } access_addr_t;
+
+  function automatic logic beat_in_build(input logic [BEAT_IDX_W-1:0] value);
+    return {1'b0, value} < (BEAT_IDX_W + 1)'(BEATS);
+  endfunction
+
+  // Sequence a is before sequence b (wrapping)
+  function automatic logic seq_before(input logic [XING_SEQ_W-1:0] a,
+                                      input logic [XING_SEQ_W-1:0] b);
+    logic [XING_SEQ_W-1:0] difference;
+    difference = a - b;
+    return difference[XING_SEQ_W-1];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Freeze state
+  // ---------------------------------------------------------------------------
+  logic                     frozen_q;
+  logic                     stop_pending_q;
+  logic [   XING_SEQ_W-1:0] stop_seq_q;
+  logic                     unfreeze_pending_q;
+  logic [EVENT_COUNT_W-1:0] copied_target_q;
+  logic                     resume_q;
+  logic                     start_now;
+  logic                     record_now;
+  logic                     stop_now;
+  logic                     recorded;
+
+  // Recording restarts with beat 0 of the first crossing after the copies
+  assign start_now  = resume_q && xing_start;
+  assign record_now = !frozen_q || start_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frozen_q           <= 1'b0;
+      stop_pending_q     <= 1'b0;
+      stop_seq_q         <= '0;
+      unfreeze_pending_q <= 1'b0;
+      copied_target_q    <= '0;
+      resume_q           <= 1'b0;
+    end else begin
+      if (freeze && !frozen_q && !stop_pending_q) begin
+        stop_pending_q <= 1'b1;
+        stop_seq_q     <= current_seq + 1'b1;
+      end
+
+      if (stop_now) begin
+        frozen_q       <= 1'b1;
+        stop_pending_q <= 1'b0;
+      end
+
+      if (unfreeze && frozen_q && !unfreeze_pending_q) begin
+        unfreeze_pending_q <= 1'b1;
+        copied_target_q    <= events_accepted;
+      end
+
+      if (unfreeze_pending_q && (events_copied == copied_target_q)) begin
+        resume_q <= 1'b1;
+      end
+
+      if (start_now) begin
+        frozen_q           <= 1'b0;
+        unfreeze_pending_q <= 1'b0;
+        resume_q           <= 1'b0;
+      end
+    end
+  end
+
+  assign frozen    = frozen_q;
+  assign recording = !frozen_q;
+
+  // ---------------------------------------------------------------------------
+  // Beat register (x = k + 1)
+  // ---------------------------------------------------------------------------
+  logic                  capture;
+  logic                  write_q;
+  logic                  skip_q;
+  logic                  write_last_q;
+  logic [BEAT_SEL_W-1:0] write_beat_q;
+  logic [XING_SEQ_W-1:0] write_seq_q;
+  logic                  data_clk;
+  logic [    BEAT_W-1:0] write_data_q;
+
+  assign capture = beat_valid && beat_enabled && record_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q      <= 1'b0;
+      skip_q       <= 1'b0;
+      write_last_q <= 1'b0;
+      write_beat_q <= '0;
+      write_seq_q  <= '0;
+    end else begin
+      write_q <= capture;
+      skip_q  <= beat_valid && !beat_enabled && record_now;
+      if (beat_valid) begin
+        write_last_q <= (beat == BEAT_IDX_W'(LAST_BEAT));
+        write_beat_q <= beat[BEAT_SEL_W-1:0];
+        write_seq_q  <= current_seq;
+      end
+    end
+  end
+
+  btp_clock_gate u_data_gate (
+      .clk      (clk),
+      .enable   (capture),
+      .gated_clk(data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    write_data_q <= beat_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Recorded crossings (x = k + 2)
+  // ---------------------------------------------------------------------------
+  logic [WORD_ADDR_W-1:0] write_addr;
+  logic [ XING_SEQ_W-1:0] first_seq_q;
+  logic [ XING_SEQ_W-1:0] last_seq_q;
+  logic                   any_recorded_q;
+  logic [     XING_W-1:0] pos_xing_q;
+
+  // Crossings older than the ring are gone, so the first recorded crossing
+  // follows the last one at most HIST_XINGS - 1 behind. That also keeps every
+  // sequence difference far below the wrap of the 16-bit count.
+  logic ring_full;
+
+  assign ring_full  = (write_seq_q - first_seq_q) >= XING_SEQ_W'(HIST_XINGS);
+  assign write_addr = {write_seq_q[HIST_POS_W-1:0], write_beat_q};
+  assign recorded   = (write_q || skip_q) && write_last_q;
+  assign stop_now   = recorded && stop_pending_q && !seq_before(write_seq_q, stop_seq_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_seq_q    <= '0;
+      last_seq_q     <= '0;
+      any_recorded_q <= 1'b0;
+      pos_xing_q     <= '0;
+    end else if (recorded) begin
+      last_seq_q     <= write_seq_q;
+      any_recorded_q <= 1'b1;
+      pos_xing_q     <= xing_num;
+      if (!any_recorded_q) begin
+        first_seq_q <= write_seq_q;
+      end else if (ring_full) begin
+        first_seq_q <= write_seq_q - XING_SEQ_W'(HIST_XINGS - 1);
+      end
+    end else if (start_now) begin
+      any_recorded_q <= 1'b0;
+    end
+  end
+
+  assign first_seq    = first_seq_q;
+  assign last_seq     = last_seq_q;
+  assign any_recorded = any_recorded_q;
+  assign pos          = last_seq_q[HIST_POS_W-1:0];
+  assign pos_xing     = pos_xing_q;
+
+  // ---------------------------------------------------------------------------
+  // Word map
+  // ---------------------------------------------------------------------------
+  // One row of BEATS bits per ring position, clocked only when written or
+  // cleared.
+  logic                                   map_clear;
+  logic                                   map_write;
+  logic       [HIST_XINGS-1:0][BEATS-1:0] map_rows;
+  hist_addr_t                             map_addr;
+  logic                                   map_bit;
+  logic                                   map_clk;
+  logic                                   map_bit_q;
+
+  assign map_clear = !rst_n || start_now;
+  assign map_write = write_q || skip_q;
+
+  for (genvar row = 0; row < HIST_XINGS; row++) begin : g_map_row
+    logic             row_clk;
+    logic [BEATS-1:0] row_q;
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (map_clear || (map_write && (write_seq_q[HIST_POS_W-1:0] == HIST_POS_W'(row)))),
+        .gated_clk(row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (map_clear) begin
+        row_q <= '0;
+      end else begin
+        row_q[write_beat_q] <= write_q;
+      end
+    end
+
+    assign map_rows[row] = row_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // SRAM port
+  // ---------------------------------------------------------------------------
+  // Writes own stage-A phases 1 to BEATS. Copy reads come in the other
+  // phases and APB reads take free write phases, so the three never meet.
+  access_addr_t                   access_fields;
+  hist_addr_t                     copy_fields;
+  logic                           write_phase;
+  logic                           access_busy;
+  logic                           access_grant;
+  logic                           access_in_range;
+  logic         [WORD_ADDR_W-1:0] copy_word;
+  logic         [WORD_ADDR_W-1:0] access_word;
+  logic                           sram_enable;
+  logic         [WORD_ADDR_W-1:0] sram_addr;
+  logic         [     BEAT_W-1:0] sram_data;
+
+  assign access_fields = access_addr_t'(access_addr);
+  assign copy_fields = hist_addr_t'(read_addr);
+  assign copy_word = {copy_fields.pos, copy_fields.beat[BEAT_SEL_W-1:0]};
+  assign access_word = {access_fields.pos, access_fields.beat[BEAT_SEL_W-1:0]};
+  assign access_in_range = beat_in_build(
+      access_fields.beat
+  ) && (access_fields.word < WORD_IDX_W'(BEAT_WORDS));
+
+  assign write_phase = !is_copy_phase(phase);
+  assign access_grant = access_req && !access_busy && write_phase && !write_q && !read_req;
+
+  assign sram_enable = write_q || read_req || (access_grant && access_in_range);
+  assign sram_addr = write_q ? write_addr : read_req ? copy_word : access_word;
+
+  btp_sram_sp #(
+      .DEPTH(HIST_WORDS),
+      .WIDTH(BEAT_W)
+  ) u_sram (
+      .clk       (clk),
+      .chip_en   (sram_enable),
+      .write_en  (write_q),
+      .addr      (sram_addr),
+      .write_data(write_data_q),
+      .read_data (sram_data)
+  );
+
+  // Map bit of the word read, zero for a beat outside the build
+  assign map_addr = read_req ? copy_fields : hist_addr_t'({access_fields.pos, access_fields.beat});
+  assign map_bit = beat_in_build(
+      map_addr.beat
+  ) && map_rows[map_addr.pos][map_addr.beat[BEAT_SEL_W-1:0]];
+
+  btp_clock_gate u_map_bit_gate (
+      .clk      (clk),
+      .enable   (read_req || access_grant),
+      .gated_clk(map_clk)
+  );
+
+  always_ff @(posedge map_clk) begin
+    map_bit_q <= map_bit && (read_req || access_in_range);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy read data
+  // ---------------------------------------------------------------------------
+  logic              copy_stage_q;
+  logic              read_valid_q;
+  logic              copy_clk;
+  logic [BEAT_W-1:0] read_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_stage_q <= 1'b0;
+      read_valid_q <= 1'b0;
+    end else begin
+      copy_stage_q <= read_req;
+      read_valid_q <= copy_stage_q;
+    end
+  end
+
+  btp_clock_gate u_copy_gate (
+      .clk      (clk),
+      .enable   (copy_stage_q),
+      .gated_clk(copy_clk)
+  );
+
+  always_ff @(posedge copy_clk) begin
+    read_data_q <= map_bit_q ? sram_data : '0;
+  end
+
+  assign read_valid = read_valid_q;
+  assign read_data  = read_data_q;
+
+  // ---------------------------------------------------------------------------
+  // APB reads
+  // ---------------------------------------------------------------------------
+  // The master holds req through the ack cycle, so a new grant waits until
+  // the ack is over.
+  logic                  access_read_q;
+  logic                  access_ack_q;
+  logic                  access_word_clk;
+  logic [WORD_IDX_W-1:0] access_word_q;
+  logic                  access_data_clk;
+  logic [APB_DATA_W-1:0] access_rdata_q;
+  logic [APB_DATA_W-1:0] access_selected;
+
+  assign access_busy = access_read_q || access_ack_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_read_q <= 1'b0;
+      access_ack_q  <= 1'b0;
+    end else begin
+      access_read_q <= access_grant;
+      access_ack_q  <= access_read_q;
+    end
+  end
+
+  btp_clock_gate u_access_word_gate (
+      .clk      (clk),
+      .enable   (access_grant),
+      .gated_clk(access_word_clk)
+  );
+
+  always_ff @(posedge access_word_clk) begin
+    access_word_q <= access_fields.word;
+  end
+
+  always_comb begin
+    access_selected = '0;
+    for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
+      if (access_word_q == WORD_IDX_W'(word)) begin
+        access_selected = sram_data[word*APB_DATA_W+:APB_DATA_W];
+      end
+    end
+  end
+
+  btp_clock_gate u_access_data_gate (
+      .clk      (clk),
+      .enable   (access_read_q),
+      .gated_clk(access_data_clk)
+  );
+
+  always_ff @(posedge access_data_clk) begin
+    access_rdata_q <= map_bit_q ? access_selected : '0;
+  end
+
+  assign access_ack   = access_ack_q;
+  assign access_rdata = access_rdata_q;
+
+endmodule

@@ -1,0 +1,381 @@
+// =============================================================================
+// btp_spy_history.sv : ring of scaled FIR outputs and energies
+// =============================================================================
+
+module btp_spy_history
+  import btp_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  xing_start,
+    input logic [XING_SEQ_W-1:0] current_seq,
+    input logic [    XING_W-1:0] xing_num,
+
+    // Energy writes
+    input logic                                  active,
+    input logic [     SCHED_W-1:0]               sched,
+    input logic [ENERGY_PORTS-1:0]               we,
+    input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] energy,
+    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
+    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+
+    // Freeze and status
+    input  logic                 freeze,
+    input  logic                 unfreeze,
+    output logic                 frozen,
+    output logic [SPY_POS_W-1:0] pos,
+    output logic [   XING_W-1:0] pos_xing,
+
+    // APB reads
+    input  logic                      access_req,
+    input  logic [SPY_MEM_ADDR_W-1:0] access_addr,
+    output logic                      access_ack,
+    output logic [    APB_DATA_W-1:0] access_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Widths
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SPY_WORDS = SPY_XINGS * SCHED_CYCLES;
+  localparam int unsigned SPY_ADDR_W = $clog2(SPY_WORDS);
+  localparam int unsigned PORT_SEL_W = (ENERGY_PORTS > 1) ? $clog2(ENERGY_PORTS) : 1;
+  localparam int unsigned CH_SLOTS = 1 << CH_IDX_W;
+  localparam int unsigned LAST_SCHED = SCHED_CYCLES - 1;
+  localparam int unsigned XING_TAGS = 4;
+  localparam int unsigned XING_TAG_W = $clog2(XING_TAGS);
+
+  // Schedule cycle 0 of crossing n is written in the input-register phases
+  // of crossing n + WRITE_LAG.
+  localparam int unsigned WRITE_LAG = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) / PHASES;
+
+  typedef struct packed {
+    logic [SPY_W-1:0]    odd;
+    logic [SPY_W-1:0]    even;
+    logic [ENERGY_W-1:0] energy;
+  } spy_port_t;
+
+  typedef spy_port_t [ENERGY_PORTS-1:0] spy_word_t;
+
+  typedef struct packed {
+    logic [SPY_POS_W-1:0] pos;
+    logic [CH_IDX_W-1:0]  channel;
+    logic                 half;
+  } access_addr_t;
+
+  typedef logic [CH_SLOTS-1:0][SCHED_W-1:0] sched_table_t;
+  typedef logic [CH_SLOTS-1:0][PORT_SEL_W-1:0] port_table_t;
+
+  function automatic sched_table_t sched_table();
+    sched_table_t table_value = '0;
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      table_value[channel] = SCHED_W'(channel_sched(channel));
+    end
+    return table_value;
+  endfunction
+
+  function automatic port_table_t port_table();
+    port_table_t table_value = '0;
+    for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+      table_value[channel] = PORT_SEL_W'(channel_port(channel));
+    end
+    return table_value;
+  endfunction
+
+  localparam sched_table_t CHANNEL_SCHED = sched_table();
+  localparam port_table_t CHANNEL_PORT = port_table();
+
+  // Sequence a is before sequence b (wrapping)
+  function automatic logic seq_before(input logic [XING_SEQ_W-1:0] a,
+                                      input logic [XING_SEQ_W-1:0] b);
+    logic [XING_SEQ_W-1:0] difference;
+    difference = a - b;
+    return difference[XING_SEQ_W-1];
+  endfunction
+
+  // Word base of a ring position
+  function automatic logic [SPY_ADDR_W-1:0] word_base(input logic [SPY_POS_W-1:0] position);
+    return SPY_ADDR_W'(position) * SPY_ADDR_W'(SCHED_CYCLES);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Crossing numbers by sequence
+  // ---------------------------------------------------------------------------
+  logic [XING_TAGS-1:0][XING_W-1:0] xing_tag_q;
+
+  for (genvar tag = 0; tag < XING_TAGS; tag++) begin : g_xing_tag
+    logic              tag_clk;
+    logic [XING_W-1:0] tag_q;
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (!rst_n || (xing_start && (current_seq[XING_TAG_W-1:0] == XING_TAG_W'(tag)))),
+        .gated_clk(tag_clk)
+    );
+
+    always_ff @(posedge tag_clk) begin
+      if (!rst_n) begin
+        tag_q <= '0;
+      end else begin
+        tag_q <= xing_num;
+      end
+    end
+
+    assign xing_tag_q[tag] = tag_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write position
+  // ---------------------------------------------------------------------------
+  // The position advances at every schedule cycle 0, frozen or not, so the
+  // ring position is the sequence number modulo SPY_XINGS.
+  logic                  sched_start;
+  logic [XING_SEQ_W-1:0] start_seq;
+  logic [SPY_ADDR_W-1:0] start_base;
+  logic [XING_SEQ_W-1:0] write_seq_q;
+  logic [SPY_ADDR_W-1:0] base_q;
+
+  assign sched_start = active && (sched == '0);
+  assign start_seq   = current_seq - XING_SEQ_W'(WRITE_LAG);
+  assign start_base  = word_base(start_seq[SPY_POS_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_seq_q <= '0;
+      base_q      <= '0;
+    end else if (sched_start) begin
+      write_seq_q <= start_seq;
+      base_q      <= start_base;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Freeze state
+  // ---------------------------------------------------------------------------
+  logic                  recording_q;
+  logic                  frozen_q;
+  logic                  stop_pending_q;
+  logic [XING_SEQ_W-1:0] stop_seq_q;
+  logic                  resume_q;
+  logic                  start_now;
+  logic                  record_now;
+  logic                  capture;
+  logic                  capture_last;
+  logic                  stop_now;
+  logic                  finish_q;
+  logic                  finish_stop_q;
+  logic [ SPY_POS_W-1:0] finish_pos_q;
+
+  assign start_now    = resume_q && sched_start;
+  assign record_now   = recording_q || start_now;
+  assign capture      = active && record_now;
+  assign capture_last = capture && (sched == SCHED_W'(LAST_SCHED));
+  assign stop_now     = capture_last && stop_pending_q && !seq_before(write_seq_q, stop_seq_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recording_q    <= 1'b1;
+      frozen_q       <= 1'b0;
+      stop_pending_q <= 1'b0;
+      stop_seq_q     <= '0;
+      resume_q       <= 1'b0;
+      finish_q       <= 1'b0;
+      finish_stop_q  <= 1'b0;
+      finish_pos_q   <= '0;
+    end else begin
+      if (freeze && recording_q && !stop_pending_q) begin
+        stop_pending_q <= 1'b1;
+        stop_seq_q     <= current_seq + 1'b1;
+      end
+
+      if (stop_now) begin
+        recording_q    <= 1'b0;
+        stop_pending_q <= 1'b0;
+      end
+
+      if (unfreeze && frozen_q) begin
+        resume_q <= 1'b1;
+      end
+
+      if (start_now) begin
+        recording_q <= 1'b1;
+        frozen_q    <= 1'b0;
+        resume_q    <= 1'b0;
+      end
+
+      // The frozen status follows the last write one cycle later
+      finish_q      <= capture_last;
+      finish_stop_q <= stop_now;
+      if (capture_last) begin
+        finish_pos_q <= write_seq_q[SPY_POS_W-1:0];
+      end
+      if (finish_q && finish_stop_q) begin
+        frozen_q <= 1'b1;
+      end
+    end
+  end
+
+  assign frozen = frozen_q;
+
+  // ---------------------------------------------------------------------------
+  // Last crossing recorded
+  // ---------------------------------------------------------------------------
+  logic [SPY_POS_W-1:0] pos_q;
+  logic [XING_W-1:0]    pos_xing_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos_q      <= '0;
+      pos_xing_q <= '0;
+    end else if (finish_q) begin
+      pos_q      <= finish_pos_q;
+      pos_xing_q <= xing_tag_q[finish_pos_q[XING_TAG_W-1:0]];
+    end
+  end
+
+  assign pos      = pos_q;
+  assign pos_xing = pos_xing_q;
+
+  // ---------------------------------------------------------------------------
+  // Write register (x = 14 + s)
+  // ---------------------------------------------------------------------------
+  spy_word_t                  word_in;
+  logic                       write_q;
+  logic                       data_clk;
+  logic      [SPY_ADDR_W-1:0] write_addr_q;
+  spy_word_t                  write_data_q;
+
+  always_comb begin
+    for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+      word_in[port].odd    = we[port] ? spy_odd[port] : '0;
+      word_in[port].even   = we[port] ? spy_even[port] : '0;
+      word_in[port].energy = we[port] ? energy[port] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= capture;
+    end
+  end
+
+  btp_clock_gate u_data_gate (
+      .clk      (clk),
+      .enable   (capture),
+      .gated_clk(data_clk)
+  );
+
+  always_ff @(posedge data_clk) begin
+    write_addr_q <= sched_start ? start_base : base_q + SPY_ADDR_W'(sched);
+    write_data_q <= word_in;
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB address (request cycle)
+  // ---------------------------------------------------------------------------
+  // The word address needs a constant multiply and a table look-up, so it
+  // is registered before the SRAM is read.
+  access_addr_t                  access_fields;
+  logic                          prepare;
+  logic                          prepared_q;
+  logic                          access_read_q;
+  logic                          access_ack_q;
+  logic                          access_grant;
+  logic                          address_clk;
+  logic         [SPY_ADDR_W-1:0] access_word_q;
+  logic         [PORT_SEL_W-1:0] access_port_q;
+  logic                          access_half_q;
+  logic                          access_in_range_q;
+
+  assign access_fields = access_addr_t'(access_addr);
+  assign prepare       = access_req && !prepared_q && !access_read_q && !access_ack_q;
+  assign access_grant  = prepared_q && !write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prepared_q    <= 1'b0;
+      access_read_q <= 1'b0;
+      access_ack_q  <= 1'b0;
+    end else begin
+      if (prepare) begin
+        prepared_q <= 1'b1;
+      end else if (access_grant) begin
+        prepared_q <= 1'b0;
+      end
+      access_read_q <= access_grant;
+      access_ack_q  <= access_read_q;
+    end
+  end
+
+  btp_clock_gate u_address_gate (
+      .clk      (clk),
+      .enable   (prepare),
+      .gated_clk(address_clk)
+  );
+
+  always_ff @(posedge address_clk) begin
+    access_word_q <= word_base(
+        access_fields.pos
+    ) + SPY_ADDR_W'(CHANNEL_SCHED[access_fields.channel]);
+    access_port_q <= CHANNEL_PORT[access_fields.channel];
+    access_half_q <= access_fields.half;
+    access_in_range_q <= (32'(access_fields.channel) < NUM_CHANNELS);
+  end
+
+  // ---------------------------------------------------------------------------
+  // SRAM port
+  // ---------------------------------------------------------------------------
+  logic                       sram_enable;
+  logic      [SPY_ADDR_W-1:0] sram_addr;
+  spy_word_t                  sram_data;
+
+  assign sram_enable = write_q || (access_grant && access_in_range_q);
+  assign sram_addr   = write_q ? write_addr_q : access_word_q;
+
+  btp_sram_sp #(
+      .DEPTH(SPY_WORDS),
+      .WIDTH($bits(spy_word_t))
+  ) u_sram (
+      .clk       (clk),
+      .chip_en   (sram_enable),
+      .write_en  (write_q),
+      .addr      (sram_addr),
+      .write_data(write_data_q),
+      .read_data (sram_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB read data
+  // ---------------------------------------------------------------------------
+  spy_port_t                  access_port;
+  logic      [APB_DATA_W-1:0] access_selected;
+  logic                       access_data_clk;
+  logic      [APB_DATA_W-1:0] access_rdata_q;
+
+  always_comb begin
+    access_port = '0;
+    for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+      if (access_port_q == PORT_SEL_W'(port)) begin
+        access_port = sram_data[port];
+      end
+    end
+  end
+
+  assign access_selected = access_half_q ? APB_DATA_W'(access_port.energy)
+                                         : {access_port.odd, access_port.even};
+
+  btp_clock_gate u_access_data_gate (
+      .clk      (clk),
+      .enable   (access_read_q),
+      .gated_clk(access_data_clk)
+  );
+
+  always_ff @(posedge access_data_clk) begin
+    access_rdata_q <= access_in_range_q ? access_selected : '0;
+  end
+
+  assign access_ack   = access_ack_q;
+  assign access_rdata = access_rdata_q;
+
+endmodule

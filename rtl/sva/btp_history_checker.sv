@@ -1,0 +1,199 @@
+// =============================================================================
+// btp_history_checker.sv : bound assertions for btp_history
+// =============================================================================
+
+module btp_history_checker
+  import btp_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [   PHASE_W-1:0] timing_phase,
+    input logic                  read_req,
+    input logic                  read_valid,
+    input logic [XING_SEQ_W-1:0] current_seq,
+    input logic [XING_SEQ_W-1:0] first_seq,
+    input logic [XING_SEQ_W-1:0] last_seq,
+    input logic                  any_recorded,
+    input logic                  recording,
+    input logic                  unfreeze_raw,
+    input logic                  unfreeze_spy,
+    input logic                  raw_frozen,
+    input logic                  spy_frozen,
+    input logic [HIST_POS_W-1:0] raw_pos,
+    input logic [    XING_W-1:0] raw_pos_xing,
+    input logic [ SPY_POS_W-1:0] spy_pos,
+    input logic [    XING_W-1:0] spy_pos_xing,
+    input logic                  raw_write,
+    input logic                  raw_req,
+    input logic                  raw_ack,
+    input logic                  spy_req,
+    input logic                  spy_ack
+);
+
+  localparam int unsigned ACK_BOUND = 12;
+  localparam int unsigned WAIT_W = 5;
+  localparam int unsigned SETTLE = HIST_READ_LAT;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Cycles since reset
+  // ---------------------------------------------------------------------------
+  logic [1:0] since_reset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset_q <= '0;
+    end else if (32'(since_reset_q) < SETTLE) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy reads
+  // ---------------------------------------------------------------------------
+  a_read_in_copy_phase :
+  assert property (read_req |-> is_copy_phase(timing_phase));
+
+  a_read_valid_follows :
+  assert property (read_req |-> ##HIST_READ_LAT read_valid);
+
+  a_read_valid_needs_req :
+  assert property ((32'(since_reset_q) == SETTLE) && read_valid |-> $past(read_req, HIST_READ_LAT));
+
+  // ---------------------------------------------------------------------------
+  // Freeze
+  // ---------------------------------------------------------------------------
+  // Frozen status may fall only after an unfreeze request while frozen
+  logic raw_release_q;
+  logic spy_release_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raw_release_q <= 1'b0;
+      spy_release_q <= 1'b0;
+    end else begin
+      if (!raw_frozen) begin
+        raw_release_q <= 1'b0;
+      end else if (unfreeze_raw) begin
+        raw_release_q <= 1'b1;
+      end
+      if (!spy_frozen) begin
+        spy_release_q <= 1'b0;
+      end else if (unfreeze_spy) begin
+        spy_release_q <= 1'b1;
+      end
+    end
+  end
+
+  a_no_raw_write_frozen :
+  assert property (raw_write |-> !raw_frozen);
+
+  a_raw_frozen_held :
+  assert property (raw_frozen && !raw_release_q |=> raw_frozen);
+
+  a_spy_frozen_held :
+  assert property (spy_frozen && !spy_release_q |=> spy_frozen);
+
+  // ---------------------------------------------------------------------------
+  // Recorded range
+  // ---------------------------------------------------------------------------
+  logic [XING_SEQ_W-1:0] last_lag;
+  logic [XING_SEQ_W-1:0] range_span;
+
+  assign last_lag   = current_seq - last_seq;
+  assign range_span = last_seq - first_seq;
+
+  a_last_not_ahead :
+  assert property (any_recorded |-> !last_lag[XING_SEQ_W-1]);
+
+  a_first_not_after_last :
+  assert property (any_recorded |-> !range_span[XING_SEQ_W-1]);
+
+  // ---------------------------------------------------------------------------
+  // Memory access handshakes
+  // ---------------------------------------------------------------------------
+  logic [WAIT_W-1:0] raw_wait_q;
+  logic [WAIT_W-1:0] spy_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raw_wait_q <= '0;
+      spy_wait_q <= '0;
+    end else begin
+      raw_wait_q <= (raw_req && !raw_ack) ? raw_wait_q + 1'b1 : '0;
+      spy_wait_q <= (spy_req && !spy_ack) ? spy_wait_q + 1'b1 : '0;
+    end
+  end
+
+  a_raw_ack_with_req :
+  assert property (raw_ack |-> raw_req);
+
+  a_raw_ack_once :
+  assert property (raw_ack |=> !raw_ack);
+
+  a_raw_ack_bound :
+  assert property (32'(raw_wait_q) < ACK_BOUND);
+
+  a_spy_ack_with_req :
+  assert property (spy_ack |-> spy_req);
+
+  a_spy_ack_once :
+  assert property (spy_ack |=> !spy_ack);
+
+  a_spy_ack_bound :
+  assert property (32'(spy_wait_q) < ACK_BOUND);
+
+  // ---------------------------------------------------------------------------
+  // Known control outputs
+  // ---------------------------------------------------------------------------
+  a_known_control :
+  assert property (!$isunknown(
+      {
+        read_valid,
+        current_seq,
+        first_seq,
+        last_seq,
+        any_recorded,
+        recording,
+        raw_frozen,
+        spy_frozen,
+        raw_pos,
+        raw_pos_xing,
+        spy_pos,
+        spy_pos_xing,
+        raw_ack,
+        spy_ack
+      }
+  ));
+
+endmodule
+
+bind btp_history btp_history_checker u_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .timing_phase(timing.phase),
+    .read_req    (hist.read_req),
+    .read_valid  (hist.read_valid),
+    .current_seq (hist.current_seq),
+    .first_seq   (hist.first_seq),
+    .last_seq    (hist.last_seq),
+    .any_recorded(hist.any_recorded),
+    .recording   (hist.recording),
+    .unfreeze_raw(raw_ctrl.unfreeze_raw),
+    .unfreeze_spy(raw_ctrl.unfreeze_spy),
+    .raw_frozen  (raw_ctrl.raw_frozen),
+    .spy_frozen  (raw_ctrl.spy_frozen),
+    .raw_pos     (raw_ctrl.raw_pos),
+    .raw_pos_xing(raw_ctrl.raw_pos_xing),
+    .spy_pos     (raw_ctrl.spy_pos),
+    .spy_pos_xing(raw_ctrl.spy_pos_xing),
+    .raw_write   (u_raw.write_q),
+    .raw_req     (raw_access.req),
+    .raw_ack     (raw_access.ack),
+    .spy_req     (spy_access.req),
+    .spy_ack     (spy_access.ack)
+);
