@@ -1,0 +1,1 @@
+dv/readout_tb/btp_readout_tb.sv

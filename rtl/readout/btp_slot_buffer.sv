@@ -1,0 +1,131 @@
+// =============================================================================
+// btp_slot_buffer.sv : finished raw slots offered to the framer
+// =============================================================================
+
+module btp_slot_buffer
+  import btp_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    insert_valid,
+    input  logic [  RAW_SLOT_W-1:0]                 insert_data,
+    input  logic                                    insert_first,
+    input  logic                                    insert_last,
+    output logic                                    room,
+    input  logic                                    take,
+    input  logic [SLOT_COUNT_W-1:0]                 take_count,
+    input  logic                                    flush,
+    input  logic                                    keep_valid,
+    output logic                                    taken_first,
+    output logic                                    taken_last,
+    output logic [SLOT_COUNT_W-1:0]                 ready_count,
+    output logic [   NUM_LANES-1:0][RAW_SLOT_W-1:0] data,
+    output logic [   NUM_LANES-1:0]                 first,
+    output logic [   NUM_LANES-1:0]                 last
+);
+
+  localparam logic [SLOT_COUNT_W-1:0] FULL_COUNT = SLOT_COUNT_W'(NUM_LANES);
+
+  typedef logic [NUM_LANES-1:0][RAW_SLOT_W-1:0] slot_data_t;
+
+  logic       [SLOT_COUNT_W-1:0] count_q;
+  slot_data_t                    data_q;
+  logic       [   NUM_LANES-1:0] first_q;
+  logic       [   NUM_LANES-1:0] last_q;
+
+  // ---------------------------------------------------------------------------
+  // Take
+  // ---------------------------------------------------------------------------
+  logic       [SLOT_COUNT_W-1:0] taken;
+  logic       [SLOT_COUNT_W-1:0] left;
+  logic       [   NUM_LANES-1:0] taken_mask;
+  slot_data_t                    moved_data;
+  logic       [   NUM_LANES-1:0] moved_first;
+  logic       [   NUM_LANES-1:0] moved_last;
+
+  assign taken       = take ? take_count : '0;
+  assign left        = count_q - taken;
+  assign taken_mask  = ~({NUM_LANES{1'b1}} << taken);
+  assign taken_first = |(first_q & taken_mask);
+  assign taken_last  = |(last_q & taken_mask);
+
+  always_comb begin
+    moved_data  = data_q;
+    moved_first = first_q;
+    moved_last  = last_q;
+    for (int shift = 1; shift <= NUM_LANES; shift++) begin
+      if (taken == SLOT_COUNT_W'(shift)) begin
+        moved_data  = data_q >> (shift * RAW_SLOT_W);
+        moved_first = first_q >> shift;
+        moved_last  = last_q >> shift;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resync
+  // ---------------------------------------------------------------------------
+  // Only the slots of the event in transmission stay, up to its last slot.
+  logic [SLOT_COUNT_W-1:0] kept;
+  logic                    kept_closed;
+
+  always_comb begin
+    kept        = '0;
+    kept_closed = !keep_valid;
+    for (int slot = 0; slot < NUM_LANES; slot++) begin
+      if (!kept_closed && (SLOT_COUNT_W'(slot) < left)) begin
+        kept = kept + 1'b1;
+        kept_closed = moved_last[slot];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Insert and state
+  // ---------------------------------------------------------------------------
+  logic [SLOT_COUNT_W-1:0] base;
+  logic                    update;
+
+  assign base   = flush ? kept : left;
+  assign room   = (base != FULL_COUNT);
+  assign update = (taken != '0) || insert_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= '0;
+      first_q <= '0;
+      last_q  <= '0;
+    end else begin
+      count_q <= base + SLOT_COUNT_W'(insert_valid);
+      if (update) begin
+        for (int slot = 0; slot < NUM_LANES; slot++) begin
+          if (insert_valid && (SLOT_COUNT_W'(slot) == base)) begin
+            first_q[slot] <= insert_first;
+            last_q[slot]  <= insert_last;
+          end else begin
+            first_q[slot] <= moved_first[slot];
+            last_q[slot]  <= moved_last[slot];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update) begin
+      for (int slot = 0; slot < NUM_LANES; slot++) begin
+        if (insert_valid && (SLOT_COUNT_W'(slot) == base)) begin
+          data_q[slot] <= insert_data;
+        end else begin
+          data_q[slot] <= moved_data[slot];
+        end
+      end
+    end
+  end
+
+  assign ready_count = count_q;
+  assign data        = data_q;
+  assign first       = first_q;
+  assign last        = last_q;
+
+endmodule
