@@ -33,6 +33,8 @@
 #define BTP_FREEZE_CFG          0x000C4u
 #define BTP_FREEZE_CMD          0x000C8u
 #define BTP_EVENT_NUM           0x000CCu
+#define BTP_RAW_POS             0x000D0u
+#define BTP_SPY_POS             0x000D4u
 #define BTP_PLAYBACK_CFG        0x000E0u
 #define BTP_PLAYBACK_CMD        0x000E4u
 
@@ -109,6 +111,14 @@
 #define BTP_FREEZE_CMD_UNFREEZE_RAW (1u << 2)
 #define BTP_FREEZE_CMD_UNFREEZE_SPY (1u << 3)
 #define BTP_EVENT_NUM_MASK          0x0000FFFFu
+#define BTP_RAW_POS_POS_SHIFT       0u
+#define BTP_RAW_POS_POS_MASK        0x000000FFu
+#define BTP_RAW_POS_XING_SHIFT      16u
+#define BTP_RAW_POS_XING_MASK       0x0FFF0000u
+#define BTP_SPY_POS_POS_SHIFT       0u
+#define BTP_SPY_POS_POS_MASK        0x0000007Fu
+#define BTP_SPY_POS_XING_SHIFT      16u
+#define BTP_SPY_POS_XING_MASK       0x0FFF0000u
 
 #define BTP_PLAYBACK_XINGS_SHIFT    0u
 #define BTP_PLAYBACK_XINGS_MASK     0x0000001Fu
@@ -146,14 +156,16 @@
                                      + 4u * (unsigned)(w))
 #define BTP_TEST_MEM_XINGS          32u
 
-#define BTP_RAW_HIST(x, k, w)       (0xA0000u + 0x40u * (8u * (unsigned)(x) + (unsigned)(k)) \
+#define BTP_RAW_HIST(p, k, w)       (0xA0000u + 0x40u * (8u * (unsigned)(p) + (unsigned)(k)) \
                                      + 4u * (unsigned)(w))
 #define BTP_RAW_HIST_XINGS          256u
 #define BTP_BEAT_WORDS              12u
 
-#define BTP_SPY_HIST(x, c, h)       (0xC0000u + 8u * (64u * (unsigned)(x) + (unsigned)(c)) \
+#define BTP_SPY_HIST(p, c, h)       (0xC0000u + 8u * (64u * (unsigned)(p) + (unsigned)(c)) \
                                      + 4u * (unsigned)(h))
 #define BTP_SPY_HIST_XINGS          128u
+#define BTP_SPY_OUTPUTS             0u
+#define BTP_SPY_ENERGY              1u
 #define BTP_SPY_EVEN_SHIFT          0u
 #define BTP_SPY_EVEN_MASK           0x0000FFFFu
 #define BTP_SPY_ODD_SHIFT           16u

@@ -1,31 +1,34 @@
 // =============================================================================
-// btp_control.sv : APB slave, configuration and crossing timer
+// btp_control.sv : APB slave, configuration, status and crossing timer
 // =============================================================================
 
 module btp_control
   import btp_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  presetn,
-    input  logic                                  psel,
-    input  logic                                  penable,
-    input  logic                                  pwrite,
-    input  logic                 [APB_ADDR_W-1:0] paddr,
-    input  logic                 [APB_DATA_W-1:0] pwdata,
-    output logic                 [APB_DATA_W-1:0] prdata,
-    output logic                                  pready,
-    output logic                                  pslverr,
-    input  logic                                  adc_valid,
-    input  logic                                  adc_strobe,
-    input  logic                                  cmd_bcr,
-    input  logic                                  cmd_l1a,
-    input  logic                                  cmd_test_pulse,
-    input  logic                                  cmd_resync,
-           btp_timing_if.control                  timing,
-           btp_cfg_if.control                     cfg,
-           btp_frame_if.control                   frame,
-           btp_mem_if.master                      lut_access
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    presetn,
+    input  logic                                    psel,
+    input  logic                                    penable,
+    input  logic                                    pwrite,
+    input  logic                   [APB_ADDR_W-1:0] paddr,
+    input  logic                   [APB_DATA_W-1:0] pwdata,
+    output logic                   [APB_DATA_W-1:0] prdata,
+    output logic                                    pready,
+    output logic                                    pslverr,
+    input  logic                                    adc_valid,
+    input  logic                                    adc_strobe,
+    input  logic                                    cmd_bcr,
+    input  logic                                    cmd_l1a,
+    input  logic                                    cmd_test_pulse,
+    input  logic                                    cmd_resync,
+           btp_timing_if.control                    timing,
+           btp_cfg_if.control                       cfg,
+           btp_frame_if.control                     frame,
+           btp_mem_if.master                        lut_access,
+           btp_raw_ctrl_if.control                  raw_ctrl,
+           btp_mem_if.master                        raw_access,
+           btp_mem_if.master                        spy_access
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -33,32 +36,65 @@ module btp_control
   // ---------------------------------------------------------------------------
   // Timer and register file links
   // ---------------------------------------------------------------------------
-  logic               locked_next;
-  logic               resync_pending_next;
-  logic               misaligned_next;
-  logic               input_error_next;
-  logic               cmd_error_next;
-  logic [ XING_W-1:0] xing_num_next;
-  logic [COUNT_W-1:0] misalign_count_next;
-  logic [COUNT_W-1:0] input_err_count_next;
-  logic [COUNT_W-1:0] cmd_err_count_next;
-  logic [COUNT_W-1:0] l1a_count_next;
-  logic               swap_boundary;
-  logic               clear_misaligned;
-  logic               clear_input_error;
-  logic               clear_cmd_error;
-  logic               clear_misalign_count;
-  logic               clear_input_err_count;
-  logic               clear_cmd_err_count;
-  logic               clear_l1a_count;
-  logic [ XING_W-1:0] orbit_len;
-  logic [ XING_W-1:0] bcr_offset;
-  logic               bank;
+  logic                                      locked_next;
+  logic                                      resync_pending_next;
+  logic                                      misaligned_next;
+  logic                                      input_error_next;
+  logic                                      cmd_error_next;
+  logic [      XING_W-1:0]                   xing_num_next;
+  logic [     COUNT_W-1:0]                   misalign_count_next;
+  logic [     COUNT_W-1:0]                   input_err_count_next;
+  logic [     COUNT_W-1:0]                   cmd_err_count_next;
+  logic [     COUNT_W-1:0]                   l1a_count_next;
+  logic                                      swap_boundary;
+  logic                                      clear_misaligned;
+  logic                                      clear_input_error;
+  logic                                      clear_cmd_error;
+  logic                                      clear_misalign_count;
+  logic                                      clear_input_err_count;
+  logic                                      clear_cmd_err_count;
+  logic                                      clear_l1a_count;
+  logic [      XING_W-1:0]                   orbit_len;
+  logic [      XING_W-1:0]                   bcr_offset;
+  logic                                      bank;
+
+  // Configuration writes
+  logic                                      mask0_write;
+  logic                                      mask1_write;
+  logic                                      orbit_len_write;
+  logic                                      bcr_offset_write;
+  logic                                      lane_mode_write;
+  logic                                      readout_cfg_write;
+  logic                                      freeze_cfg_write;
+  logic [   NUM_LANES-1:0]                   lane_const_write;
+  logic [NUM_CHANNELS-1:0]                   channel_write;
+  logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write;
+  logic                                      tmr_count_clear;
+  logic [  APB_DATA_W-1:0]                   write_data;
+  logic [  LOOKBACK_W-1:0]                   write_lookback;
+  logic [  NSAMPLES_W-1:0]                   write_nsamples;
+  logic                                      write_freeze_raw;
+  logic                                      write_freeze_spy;
+  logic [  PEDESTAL_W-1:0]                   write_pedestal;
+  logic                                      write_phase_sel;
+  logic [     DELAY_W-1:0]                   write_delay;
+  logic [     SCALE_W-1:0]                   write_scale;
+  logic [        TAPS-1:0][      COEF_W-1:0] write_coefs;
+  logic [     COUNT_W-1:0]                   tmr_err_count_next;
+
+  // Status flags and counters
+  logic                                      overflow_next;
+  logic [     COUNT_W-1:0]                   overflow_count_next;
+  logic                                      swap_pending;
+  logic                                      bank_swap;
+  logic                                      clear_overflow;
+  logic                                      clear_overflow_count;
+  logic                                      swap_request;
 
   // ---------------------------------------------------------------------------
-  // Register file
+  // APB slave
   // ---------------------------------------------------------------------------
-  btp_ctrl_regs u_regs (
+  btp_ctrl_apb u_apb (
       .clk                  (clk),
       .rst_n                (rst_n),
       .presetn              (presetn),
@@ -76,6 +112,29 @@ module btp_control
       .lut_wdata            (lut_access.wdata),
       .lut_ack              (lut_access.ack),
       .lut_rdata            (lut_access.rdata),
+      .raw_req              (raw_access.req),
+      .raw_write            (raw_access.write),
+      .raw_addr             (raw_access.addr),
+      .raw_wdata            (raw_access.wdata),
+      .raw_ack              (raw_access.ack),
+      .raw_rdata            (raw_access.rdata),
+      .spy_req              (spy_access.req),
+      .spy_write            (spy_access.write),
+      .spy_addr             (spy_access.addr),
+      .spy_wdata            (spy_access.wdata),
+      .spy_ack              (spy_access.ack),
+      .spy_rdata            (spy_access.rdata),
+      .raw_frozen           (raw_ctrl.raw_frozen),
+      .spy_frozen           (raw_ctrl.spy_frozen),
+      .event_num            (raw_ctrl.event_num),
+      .raw_pos              (raw_ctrl.raw_pos),
+      .raw_pos_xing         (raw_ctrl.raw_pos_xing),
+      .spy_pos              (raw_ctrl.spy_pos),
+      .spy_pos_xing         (raw_ctrl.spy_pos_xing),
+      .trigger_raw          (raw_ctrl.trigger_raw),
+      .trigger_spy          (raw_ctrl.trigger_spy),
+      .unfreeze_raw         (raw_ctrl.unfreeze_raw),
+      .unfreeze_spy         (raw_ctrl.unfreeze_spy),
       .locked_next          (locked_next),
       .resync_pending_next  (resync_pending_next),
       .misaligned_next      (misaligned_next),
@@ -86,7 +145,6 @@ module btp_control
       .input_err_count_next (input_err_count_next),
       .cmd_err_count_next   (cmd_err_count_next),
       .l1a_count_next       (l1a_count_next),
-      .swap_boundary        (swap_boundary),
       .clear_misaligned     (clear_misaligned),
       .clear_input_error    (clear_input_error),
       .clear_cmd_error      (clear_cmd_error),
@@ -94,6 +152,27 @@ module btp_control
       .clear_input_err_count(clear_input_err_count),
       .clear_cmd_err_count  (clear_cmd_err_count),
       .clear_l1a_count      (clear_l1a_count),
+      .mask0_write          (mask0_write),
+      .mask1_write          (mask1_write),
+      .orbit_len_write      (orbit_len_write),
+      .bcr_offset_write     (bcr_offset_write),
+      .lane_mode_write      (lane_mode_write),
+      .readout_cfg_write    (readout_cfg_write),
+      .freeze_cfg_write     (freeze_cfg_write),
+      .lane_const_write     (lane_const_write),
+      .channel_write        (channel_write),
+      .coef_write           (coef_write),
+      .tmr_count_clear      (tmr_count_clear),
+      .write_data           (write_data),
+      .write_lookback       (write_lookback),
+      .write_nsamples       (write_nsamples),
+      .write_freeze_raw     (write_freeze_raw),
+      .write_freeze_spy     (write_freeze_spy),
+      .write_pedestal       (write_pedestal),
+      .write_phase_sel      (write_phase_sel),
+      .write_delay          (write_delay),
+      .write_scale          (write_scale),
+      .write_coefs          (write_coefs),
       .mask                 (cfg.mask),
       .pedestal             (cfg.pedestal),
       .phase_sel            (cfg.phase_sel),
@@ -104,7 +183,84 @@ module btp_control
       .lane_const           (cfg.lane_const),
       .orbit_len            (orbit_len),
       .bcr_offset           (bcr_offset),
-      .bank                 (bank)
+      .bank                 (bank),
+      .lookback             (raw_ctrl.lookback),
+      .nsamples             (raw_ctrl.nsamples),
+      .freeze_raw_on_accept (raw_ctrl.freeze_raw_on_accept),
+      .freeze_spy_on_accept (raw_ctrl.freeze_spy_on_accept),
+      .tmr_err_count_next   (tmr_err_count_next),
+      .overflow_next        (overflow_next),
+      .overflow_count_next  (overflow_count_next),
+      .swap_pending         (swap_pending),
+      .bank_swap            (bank_swap),
+      .clear_overflow       (clear_overflow),
+      .clear_overflow_count (clear_overflow_count),
+      .swap_request         (swap_request)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+  btp_ctrl_regs u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .presetn             (presetn),
+      .mask0_write         (mask0_write),
+      .mask1_write         (mask1_write),
+      .orbit_len_write     (orbit_len_write),
+      .bcr_offset_write    (bcr_offset_write),
+      .lane_mode_write     (lane_mode_write),
+      .readout_cfg_write   (readout_cfg_write),
+      .freeze_cfg_write    (freeze_cfg_write),
+      .lane_const_write    (lane_const_write),
+      .channel_write       (channel_write),
+      .coef_write          (coef_write),
+      .tmr_count_clear     (tmr_count_clear),
+      .write_data          (write_data),
+      .write_lookback      (write_lookback),
+      .write_nsamples      (write_nsamples),
+      .write_freeze_raw    (write_freeze_raw),
+      .write_freeze_spy    (write_freeze_spy),
+      .write_pedestal      (write_pedestal),
+      .write_phase_sel     (write_phase_sel),
+      .write_delay         (write_delay),
+      .write_scale         (write_scale),
+      .write_coefs         (write_coefs),
+      .bank_swap           (bank_swap),
+      .mask                (cfg.mask),
+      .pedestal            (cfg.pedestal),
+      .phase_sel           (cfg.phase_sel),
+      .delay               (cfg.delay),
+      .scale               (cfg.scale),
+      .coef                (cfg.coef),
+      .lane_mode           (cfg.lane_mode),
+      .lane_const          (cfg.lane_const),
+      .orbit_len           (orbit_len),
+      .bcr_offset          (bcr_offset),
+      .bank                (bank),
+      .lookback            (raw_ctrl.lookback),
+      .nsamples            (raw_ctrl.nsamples),
+      .freeze_raw_on_accept(raw_ctrl.freeze_raw_on_accept),
+      .freeze_spy_on_accept(raw_ctrl.freeze_spy_on_accept),
+      .tmr_err_count_next  (tmr_err_count_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status flags and counters
+  // ---------------------------------------------------------------------------
+  btp_status_regs u_status (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .presetn             (presetn),
+      .dropped             (raw_ctrl.dropped),
+      .clear_overflow      (clear_overflow),
+      .clear_overflow_count(clear_overflow_count),
+      .swap_request        (swap_request),
+      .swap_boundary       (swap_boundary),
+      .overflow_next       (overflow_next),
+      .overflow_count_next (overflow_count_next),
+      .swap_pending        (swap_pending),
+      .bank_swap           (bank_swap)
   );
 
   // ---------------------------------------------------------------------------
@@ -134,6 +290,8 @@ module btp_control
       .slot                 (timing.slot),
       .relock               (timing.relock),
       .swap_boundary        (swap_boundary),
+      .l1a_accepted         (raw_ctrl.accept),
+      .resync_accepted      (raw_ctrl.resync),
       .frame_start          (frame.start),
       .frame_slot           (frame.slot),
       .frame_xing_num       (frame.xing_num),
@@ -153,6 +311,10 @@ module btp_control
       .l1a_count_next       (l1a_count_next)
   );
 
-  assign timing.bank = bank;
+  assign timing.bank     = bank;
+  assign timing.xing_num = xing_num_next;
+
+  // The frozen flag of a frame is STATUS.RAW_FROZEN as read in its start cycle
+  assign frame.frozen    = raw_ctrl.raw_frozen;
 
 endmodule

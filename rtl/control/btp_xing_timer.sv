@@ -39,6 +39,10 @@ module btp_xing_timer
     output logic               relock,
     output logic               swap_boundary,
 
+    // Raw-path commands
+    output logic l1a_accepted,
+    output logic resync_accepted,
+
     // Frame descriptor
     output logic              frame_start,
     output logic [SLOT_W-1:0] frame_slot,
@@ -89,8 +93,8 @@ module btp_xing_timer
   endfunction
 
   function automatic logic [XING_W-1:0] xing_after(input logic [XING_W-1:0] xing_num,
-                                                   input logic [XING_W-1:0] orbit_last);
-    if ((xing_num == orbit_last) || (xing_num == XING_LAST)) begin
+                                                   input logic [XING_W-1:0] last_of_orbit);
+    if ((xing_num == last_of_orbit) || (xing_num == XING_LAST)) begin
       return '0;
     end
     return xing_num + 1'b1;
@@ -353,5 +357,13 @@ module btp_xing_timer
   assign phase = phase_now;
   assign slot = slot_now;
   assign swap_boundary = locked_now && (phase_now == SWAP_PHASE);
+
+  // ---------------------------------------------------------------------------
+  // Raw-path commands
+  // ---------------------------------------------------------------------------
+  // A resync alone before lock is accepted too, although it leaves the timer
+  // untouched.
+  assign l1a_accepted = l1a_accept;
+  assign resync_accepted = rst_n && resync_q && !cmd_multiple;
 
 endmodule

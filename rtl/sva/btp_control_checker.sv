@@ -12,6 +12,8 @@ module btp_control_checker
     // APB
     input logic                  psel,
     input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] prdata,
     input logic                  pready,
     input logic                  pslverr,
@@ -22,6 +24,34 @@ module btp_control_checker
     input logic [LUT_MEM_ADDR_W-1:0] lut_addr,
     input logic [      ENERGY_W-1:0] lut_wdata,
     input logic                      lut_ack,
+
+    // History reads
+    input logic                      raw_req,
+    input logic                      raw_write,
+    input logic [RAW_MEM_ADDR_W-1:0] raw_addr,
+    input logic                      raw_ack,
+    input logic                      spy_req,
+    input logic                      spy_write,
+    input logic [SPY_MEM_ADDR_W-1:0] spy_addr,
+    input logic                      spy_ack,
+
+    // Raw-path control
+    input logic                   accept,
+    input logic                   resync,
+    input logic                   trigger_raw,
+    input logic                   trigger_spy,
+    input logic                   unfreeze_raw,
+    input logic                   unfreeze_spy,
+    input logic [ LOOKBACK_W-1:0] lookback,
+    input logic [ NSAMPLES_W-1:0] nsamples,
+    input logic                   raw_frozen,
+    input logic                   spy_frozen,
+    input logic                   frame_frozen,
+    input logic [EVENT_NUM_W-1:0] event_num,
+    input logic [ HIST_POS_W-1:0] raw_pos,
+    input logic [     XING_W-1:0] raw_pos_xing,
+    input logic [  SPY_POS_W-1:0] spy_pos,
+    input logic [     XING_W-1:0] spy_pos_xing,
 
     // Timer
     input logic               locked,
@@ -37,6 +67,15 @@ module btp_control_checker
   localparam logic [PHASE_W-1:0] RELOCK_PHASE = PHASE_W'(X_FIR_OUT0 - TIMER_OFFSET);
   localparam logic [PHASE_W-1:0] START_PHASE = PHASE_W'(FRAME_START_PHASE);
   localparam int unsigned WAIT_W = $clog2(LUT_ACCESS_MAX + 1);
+
+  // Registers whose raw-path fields read as they were in the setup cycle
+  localparam logic [APB_ADDR_W-1:0] STATUS_ADDR = 20'h00010;
+  localparam logic [APB_ADDR_W-1:0] EVENT_NUM_ADDR = 20'h000CC;
+  localparam logic [APB_ADDR_W-1:0] RAW_POS_ADDR = 20'h000D0;
+  localparam logic [APB_ADDR_W-1:0] SPY_POS_ADDR = 20'h000D4;
+  localparam int unsigned RAW_FROZEN_BIT = 16;
+  localparam int unsigned SPY_FROZEN_BIT = 17;
+  localparam int unsigned POS_XING_LSB = 16;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -80,6 +119,45 @@ module btp_control_checker
   )));
 
   // ---------------------------------------------------------------------------
+  // Raw-path fields in register reads
+  // ---------------------------------------------------------------------------
+  logic                  read_setup;
+  logic [APB_DATA_W-1:0] raw_pos_word;
+  logic [APB_DATA_W-1:0] spy_pos_word;
+
+  assign read_setup   = psel && !penable && !pwrite;
+  assign raw_pos_word = (APB_DATA_W'(raw_pos_xing) << POS_XING_LSB) | APB_DATA_W'(raw_pos);
+  assign spy_pos_word = (APB_DATA_W'(spy_pos_xing) << POS_XING_LSB) | APB_DATA_W'(spy_pos);
+
+  a_apb_status_frozen_setup :
+  assert property (@(posedge clk) disable iff (!presetn)
+    read_setup && (paddr == STATUS_ADDR) |=> pready && !pslverr
+    && (prdata[RAW_FROZEN_BIT] == $past(
+      raw_frozen
+  )) && (prdata[SPY_FROZEN_BIT] == $past(
+      spy_frozen
+  )));
+
+  a_apb_event_num_setup :
+  assert property (@(posedge clk) disable iff (!presetn)
+    read_setup && (paddr == EVENT_NUM_ADDR) |=> pready && !pslverr
+    && (prdata == APB_DATA_W'($past(
+      event_num
+  ))));
+
+  a_apb_raw_pos_setup :
+  assert property (@(posedge clk) disable iff (!presetn)
+    read_setup && (paddr == RAW_POS_ADDR) |=> pready && !pslverr && (prdata == $past(
+      raw_pos_word
+  )));
+
+  a_apb_spy_pos_setup :
+  assert property (@(posedge clk) disable iff (!presetn)
+    read_setup && (paddr == SPY_POS_ADDR) |=> pready && !pslverr && (prdata == $past(
+      spy_pos_word
+  )));
+
+  // ---------------------------------------------------------------------------
   // Memory access handshake
   // ---------------------------------------------------------------------------
   a_mem_hold :
@@ -103,6 +181,83 @@ module btp_control_checker
   ) && (lut_req -> !$isunknown(
       {lut_write, lut_addr, lut_wdata}
   )));
+
+  // ---------------------------------------------------------------------------
+  // History read handshakes
+  // ---------------------------------------------------------------------------
+  // A history is only read while its status shows it frozen. Reset unfreezes
+  // it, and the port aborts the request in the same cycle.
+  a_raw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_req && !raw_ack |=> raw_req && $stable(
+      raw_addr
+  ));
+
+  a_raw_release :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_req && raw_ack |=> !raw_req);
+
+  a_raw_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_ack |-> raw_req);
+
+  a_raw_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_req |-> !raw_write);
+
+  a_raw_req_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(raw_req) |-> raw_frozen);
+
+  a_spy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req && !spy_ack |=> spy_req && $stable(
+      spy_addr
+  ));
+
+  a_spy_release :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req && spy_ack |=> !spy_req);
+
+  a_spy_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_ack |-> spy_req);
+
+  a_spy_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_req |-> !spy_write);
+
+  a_spy_req_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(spy_req) |-> spy_frozen);
+
+  a_hist_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {raw_req, spy_req}
+  ) && (raw_req -> !$isunknown(
+      raw_addr
+  )) && (spy_req -> !$isunknown(
+      spy_addr
+  )));
+
+  // ---------------------------------------------------------------------------
+  // Raw-path commands and settings
+  // ---------------------------------------------------------------------------
+  a_accept_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> locked && (phase == '0));
+
+  a_accept_resync_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(accept && resync));
+
+  a_freeze_cmd_pulses :
+  assert property (@(posedge clk) disable iff (!presetn)
+    (trigger_raw |=> !trigger_raw) and (trigger_spy |=> !trigger_spy)
+    and (unfreeze_raw |=> !unfreeze_raw) and (unfreeze_spy |=> !unfreeze_spy));
+
+  a_lookback_range :
+  assert property (@(posedge clk) disable iff (!presetn) lookback <= LOOKBACK_W'(LOOKBACK_MAX));
+
+  a_nsamples_range :
+  assert property (@(posedge clk) disable iff (!presetn)
+    (nsamples >= NSAMPLES_W'(NSAMPLES_MIN)) && (nsamples <= NSAMPLES_W'(NSAMPLES_MAX)));
+
+  a_frame_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> (frame_frozen == raw_frozen));
+
+  a_raw_ctrl_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {accept, resync, trigger_raw, trigger_spy, unfreeze_raw, unfreeze_spy}
+  ));
 
   // ---------------------------------------------------------------------------
   // Crossing timer
@@ -151,6 +306,8 @@ bind btp_control btp_control_checker u_checker (
     .presetn       (presetn),
     .psel          (psel),
     .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
     .prdata        (prdata),
     .pready        (pready),
     .pslverr       (pslverr),
@@ -159,6 +316,30 @@ bind btp_control btp_control_checker u_checker (
     .lut_addr      (lut_access.addr),
     .lut_wdata     (lut_access.wdata),
     .lut_ack       (lut_access.ack),
+    .raw_req       (raw_access.req),
+    .raw_write     (raw_access.write),
+    .raw_addr      (raw_access.addr),
+    .raw_ack       (raw_access.ack),
+    .spy_req       (spy_access.req),
+    .spy_write     (spy_access.write),
+    .spy_addr      (spy_access.addr),
+    .spy_ack       (spy_access.ack),
+    .accept        (raw_ctrl.accept),
+    .resync        (raw_ctrl.resync),
+    .trigger_raw   (raw_ctrl.trigger_raw),
+    .trigger_spy   (raw_ctrl.trigger_spy),
+    .unfreeze_raw  (raw_ctrl.unfreeze_raw),
+    .unfreeze_spy  (raw_ctrl.unfreeze_spy),
+    .lookback      (raw_ctrl.lookback),
+    .nsamples      (raw_ctrl.nsamples),
+    .raw_frozen    (raw_ctrl.raw_frozen),
+    .spy_frozen    (raw_ctrl.spy_frozen),
+    .frame_frozen  (frame.frozen),
+    .event_num     (raw_ctrl.event_num),
+    .raw_pos       (raw_ctrl.raw_pos),
+    .raw_pos_xing  (raw_ctrl.raw_pos_xing),
+    .spy_pos       (raw_ctrl.spy_pos),
+    .spy_pos_xing  (raw_ctrl.spy_pos_xing),
     .locked        (timing.locked),
     .phase         (timing.phase),
     .slot          (timing.slot),

@@ -1,0 +1,690 @@
+// =============================================================================
+// btp_ctrl_apb.sv : APB slave, register map decode and read data
+// =============================================================================
+
+module btp_ctrl_apb
+  import btp_pkg::*;
+#(
+    localparam int unsigned COUNT_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+
+    // APB
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+
+    // Calibration LUT access
+    output logic                      lut_req,
+    output logic                      lut_write,
+    output logic [LUT_MEM_ADDR_W-1:0] lut_addr,
+    output logic [      ENERGY_W-1:0] lut_wdata,
+    input  logic                      lut_ack,
+    input  logic [      ENERGY_W-1:0] lut_rdata,
+
+    // History reads
+    output logic                      raw_req,
+    output logic                      raw_write,
+    output logic [RAW_MEM_ADDR_W-1:0] raw_addr,
+    output logic [    APB_DATA_W-1:0] raw_wdata,
+    input  logic                      raw_ack,
+    input  logic [    APB_DATA_W-1:0] raw_rdata,
+    output logic                      spy_req,
+    output logic                      spy_write,
+    output logic [SPY_MEM_ADDR_W-1:0] spy_addr,
+    output logic [    APB_DATA_W-1:0] spy_wdata,
+    input  logic                      spy_ack,
+    input  logic [    APB_DATA_W-1:0] spy_rdata,
+
+    // Raw-path status
+    input logic                   raw_frozen,
+    input logic                   spy_frozen,
+    input logic [EVENT_NUM_W-1:0] event_num,
+    input logic [ HIST_POS_W-1:0] raw_pos,
+    input logic [     XING_W-1:0] raw_pos_xing,
+    input logic [  SPY_POS_W-1:0] spy_pos,
+    input logic [     XING_W-1:0] spy_pos_xing,
+
+    // Raw-path commands, one cycle after the write access
+    output logic trigger_raw,
+    output logic trigger_spy,
+    output logic unfreeze_raw,
+    output logic unfreeze_spy,
+
+    // Timer state as it will read in the next cycle
+    input logic               locked_next,
+    input logic               resync_pending_next,
+    input logic               misaligned_next,
+    input logic               input_error_next,
+    input logic               cmd_error_next,
+    input logic [ XING_W-1:0] xing_num_next,
+    input logic [COUNT_W-1:0] misalign_count_next,
+    input logic [COUNT_W-1:0] input_err_count_next,
+    input logic [COUNT_W-1:0] cmd_err_count_next,
+    input logic [COUNT_W-1:0] l1a_count_next,
+
+    // Status clears to the timer
+    output logic clear_misaligned,
+    output logic clear_input_error,
+    output logic clear_cmd_error,
+    output logic clear_misalign_count,
+    output logic clear_input_err_count,
+    output logic clear_cmd_err_count,
+    output logic clear_l1a_count,
+
+    // Configuration writes in the access cycle
+    output logic                                      mask0_write,
+    output logic                                      mask1_write,
+    output logic                                      orbit_len_write,
+    output logic                                      bcr_offset_write,
+    output logic                                      lane_mode_write,
+    output logic                                      readout_cfg_write,
+    output logic                                      freeze_cfg_write,
+    output logic [   NUM_LANES-1:0]                   lane_const_write,
+    output logic [NUM_CHANNELS-1:0]                   channel_write,
+    output logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write,
+    output logic                                      tmr_count_clear,
+    output logic [  APB_DATA_W-1:0]                   write_data,
+    output logic [  LOOKBACK_W-1:0]                   write_lookback,
+    output logic [  NSAMPLES_W-1:0]                   write_nsamples,
+    output logic                                      write_freeze_raw,
+    output logic                                      write_freeze_spy,
+    output logic [  PEDESTAL_W-1:0]                   write_pedestal,
+    output logic                                      write_phase_sel,
+    output logic [     DELAY_W-1:0]                   write_delay,
+    output logic [     SCALE_W-1:0]                   write_scale,
+    output logic [        TAPS-1:0][      COEF_W-1:0] write_coefs,
+
+    // Voted configuration
+    input logic [NUM_CHANNELS-1:0]                                         mask,
+    input logic [NUM_CHANNELS-1:0][  PEDESTAL_W-1:0]                       pedestal,
+    input logic [NUM_CHANNELS-1:0]                                         phase_sel,
+    input logic [NUM_CHANNELS-1:0][     DELAY_W-1:0]                       delay,
+    input logic [NUM_CHANNELS-1:0][     SCALE_W-1:0]                       scale,
+    input logic [       BANKS-1:0][NUM_CHANNELS-1:0][TAPS-1:0][COEF_W-1:0] coef,
+    input logic [   NUM_LANES-1:0][ LANE_MODE_W-1:0]                       lane_mode,
+    input logic [   NUM_LANES-1:0][LANE_CONST_W-1:0]                       lane_const,
+    input logic [      XING_W-1:0]                                         orbit_len,
+    input logic [      XING_W-1:0]                                         bcr_offset,
+    input logic                                                            bank,
+    input logic [  LOOKBACK_W-1:0]                                         lookback,
+    input logic [  NSAMPLES_W-1:0]                                         nsamples,
+    input logic                                                            freeze_raw_on_accept,
+    input logic                                                            freeze_spy_on_accept,
+    input logic [     COUNT_W-1:0]                                         tmr_err_count_next,
+
+    // Status flags and counters
+    input  logic               overflow_next,
+    input  logic [COUNT_W-1:0] overflow_count_next,
+    input  logic               swap_pending,
+    input  logic               bank_swap,
+    output logic               clear_overflow,
+    output logic               clear_overflow_count,
+    output logic               swap_request
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam int unsigned REGION_W = 8;
+  localparam int unsigned OFFSET_W = 12;
+  localparam int unsigned INDEX_W = OFFSET_W - 2;
+  localparam int unsigned CH_SEL_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned MASK_WORDS_W = 2 * APB_DATA_W;
+
+  localparam logic [REGION_W-1:0] REGION_GLOBAL = 8'h00;
+  localparam logic [REGION_W-1:0] REGION_CHANNEL = 8'h01;
+  localparam logic [REGION_W-1:0] REGION_COEF = 8'h02;
+  localparam logic [1:0] REGION_LUT = 2'b01;
+  localparam logic [2:0] REGION_RAW = 3'b101;
+  localparam logic [3:0] REGION_SPY = 4'hC;
+
+  localparam logic [OFFSET_W-1:0] OFFSET_ID = 12'h000;
+  localparam logic [OFFSET_W-1:0] OFFSET_BUILD = 12'h004;
+  localparam logic [OFFSET_W-1:0] OFFSET_LATENCY = 12'h008;
+  localparam logic [OFFSET_W-1:0] OFFSET_STATUS = 12'h010;
+  localparam logic [OFFSET_W-1:0] OFFSET_BANK_SWAP = 12'h014;
+  localparam logic [OFFSET_W-1:0] OFFSET_XING_NUM = 12'h018;
+  localparam logic [OFFSET_W-1:0] OFFSET_ORBIT_LEN = 12'h020;
+  localparam logic [OFFSET_W-1:0] OFFSET_BCR_OFFSET = 12'h024;
+  localparam logic [OFFSET_W-1:0] OFFSET_MASK0 = 12'h030;
+  localparam logic [OFFSET_W-1:0] OFFSET_MASK1 = 12'h034;
+  localparam logic [OFFSET_W-1:0] OFFSET_LANE_MODE = 12'h040;
+  localparam logic [OFFSET_W-1:0] OFFSET_LANE_CONST0 = 12'h044;
+  localparam logic [OFFSET_W-1:0] OFFSET_MISALIGN_COUNT = 12'h080;
+  localparam logic [OFFSET_W-1:0] OFFSET_INPUT_ERR_COUNT = 12'h084;
+  localparam logic [OFFSET_W-1:0] OFFSET_CMD_ERR_COUNT = 12'h088;
+  localparam logic [OFFSET_W-1:0] OFFSET_TMR_ERR_COUNT = 12'h08C;
+  localparam logic [OFFSET_W-1:0] OFFSET_L1A_COUNT = 12'h090;
+  localparam logic [OFFSET_W-1:0] OFFSET_OVERFLOW_COUNT = 12'h094;
+  localparam logic [OFFSET_W-1:0] OFFSET_READOUT_CFG = 12'h0C0;
+  localparam logic [OFFSET_W-1:0] OFFSET_FREEZE_CFG = 12'h0C4;
+  localparam logic [OFFSET_W-1:0] OFFSET_FREEZE_CMD = 12'h0C8;
+  localparam logic [OFFSET_W-1:0] OFFSET_EVENT_NUM = 12'h0CC;
+  localparam logic [OFFSET_W-1:0] OFFSET_RAW_POS = 12'h0D0;
+  localparam logic [OFFSET_W-1:0] OFFSET_SPY_POS = 12'h0D4;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4254_5047;
+  localparam logic [APB_DATA_W-1:0] BUILD_VALUE   = APB_DATA_W'(NUM_CHANNELS)
+                                                  | (APB_DATA_W'(NUM_ENGINES) << 8)
+                                                  | (APB_DATA_W'(NUM_LANES) << 16)
+                                                  | (APB_DATA_W'(LANE_WIDTH) << 20);
+  localparam logic [APB_DATA_W-1:0] LATENCY_VALUE = APB_DATA_W'(LATENCY_CYCLES);
+
+  // STATUS bits
+  localparam int unsigned STATUS_LOCKED = 0;
+  localparam int unsigned STATUS_RESYNC_PENDING = 1;
+  localparam int unsigned STATUS_BANK = 2;
+  localparam int unsigned STATUS_SWAP_PENDING = 3;
+  localparam int unsigned STATUS_MISALIGNED = 8;
+  localparam int unsigned STATUS_INPUT_ERROR = 9;
+  localparam int unsigned STATUS_CMD_ERROR = 10;
+  localparam int unsigned STATUS_OVERFLOW = 11;
+  localparam int unsigned STATUS_RAW_FROZEN = 16;
+  localparam int unsigned STATUS_SPY_FROZEN = 17;
+
+  // READOUT_CFG, FREEZE_CFG and FREEZE_CMD fields
+  localparam int unsigned READOUT_LOOKBACK_LSB = 0;
+  localparam int unsigned READOUT_NSAMPLES_LSB = 8;
+  localparam int unsigned FREEZE_RAW_BIT = 0;
+  localparam int unsigned FREEZE_SPY_BIT = 1;
+  localparam int unsigned TRIGGER_RAW_BIT = 0;
+  localparam int unsigned TRIGGER_SPY_BIT = 1;
+  localparam int unsigned UNFREEZE_RAW_BIT = 2;
+  localparam int unsigned UNFREEZE_SPY_BIT = 3;
+
+  // RAW_POS and SPY_POS fields
+  localparam int unsigned POS_XING_LSB = 16;
+
+  // History windows
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned BEAT_LSB = 6;
+  localparam int unsigned RAW_POS_LSB = 9;
+  localparam int unsigned SPY_HALF_BIT = 2;
+  localparam int unsigned SPY_CH_LSB = 3;
+  localparam int unsigned SPY_POS_LSB = 9;
+  localparam int unsigned BEAT_WORDS = BEAT_W / APB_DATA_W;
+
+  // CH_CFG fields
+  localparam int unsigned CH_PEDESTAL_LSB = 0;
+  localparam int unsigned CH_PHASE_SEL_BIT = 12;
+  localparam int unsigned CH_DELAY_LSB = 16;
+  localparam int unsigned CH_SCALE_LSB = 20;
+
+  typedef enum logic [2:0] {
+    TARGET_NONE,
+    TARGET_GLOBAL,
+    TARGET_CHANNEL,
+    TARGET_COEF,
+    TARGET_LUT,
+    TARGET_RAW,
+    TARGET_SPY
+  } target_e;
+
+  // ---------------------------------------------------------------------------
+  // Setup-cycle decode
+  // ---------------------------------------------------------------------------
+  logic                                   setup;
+  logic    [    REGION_W-1:0]             region;
+  logic    [    OFFSET_W-1:0]             offset;
+  logic    [     INDEX_W-1:0]             index;
+  logic                                   aligned;
+  logic                                   channel_in_range;
+  logic                                   coef_in_range;
+  logic                                   lut_in_range;
+  logic                                   raw_in_range;
+  logic                                   spy_in_range;
+  target_e                                target;
+  logic                                   global_hit;
+  logic                                   global_writable;
+  logic                                   value_error;
+  logic                                   access_error;
+  logic    [  APB_DATA_W-1:0]             global_rdata;
+  logic    [    CH_SEL_W-1:0]             channel_select;
+  logic    [  APB_DATA_W-1:0]             channel_rdata;
+  logic    [        TAPS-1:0][COEF_W-1:0] coef_group;
+  logic    [  APB_DATA_W-1:0]             coef_rdata;
+  logic    [  APB_DATA_W-1:0]             read_data;
+  logic    [MASK_WORDS_W-1:0]             mask_words;
+
+  assign setup = presetn && psel && !penable;
+  assign region = paddr[APB_ADDR_W-1-:REGION_W];
+  assign offset = paddr[OFFSET_W-1:0];
+  assign index = paddr[OFFSET_W-1:2];
+  assign aligned = (paddr[1:0] == 2'b00);
+
+  assign channel_in_range = (index < INDEX_W'(NUM_CHANNELS));
+  assign coef_in_range = ({1'b0, paddr[5+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
+  assign lut_in_range = ({1'b0, paddr[12+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
+  assign raw_in_range     = (paddr[WORD_LSB+:WORD_IDX_W] < WORD_IDX_W'(BEAT_WORDS))
+                         && ({1'b0, paddr[BEAT_LSB+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
+  assign spy_in_range = ({1'b0, paddr[SPY_CH_LSB+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
+
+  always_comb begin
+    target = TARGET_NONE;
+    if (aligned) begin
+      if (region == REGION_GLOBAL) begin
+        target = TARGET_GLOBAL;
+      end else if ((region == REGION_CHANNEL) && channel_in_range) begin
+        target = TARGET_CHANNEL;
+      end else if ((region == REGION_COEF) && coef_in_range) begin
+        target = TARGET_COEF;
+      end else if ((paddr[19:18] == REGION_LUT) && lut_in_range) begin
+        target = TARGET_LUT;
+      end else if ((paddr[19:17] == REGION_RAW) && raw_in_range) begin
+        target = TARGET_RAW;
+      end else if ((paddr[19:16] == REGION_SPY) && spy_in_range) begin
+        target = TARGET_SPY;
+      end
+    end
+  end
+
+  // MASK0 and MASK1 as two words, MASK1 zero in the small build
+  assign mask_words = MASK_WORDS_W'(mask);
+
+  // Global registers
+  always_comb begin
+    global_hit      = 1'b1;
+    global_writable = 1'b1;
+    global_rdata    = '0;
+    case (offset)
+      OFFSET_ID: begin
+        global_writable = 1'b0;
+        global_rdata    = ID_VALUE;
+      end
+      OFFSET_BUILD: begin
+        global_writable = 1'b0;
+        global_rdata    = BUILD_VALUE;
+      end
+      OFFSET_LATENCY: begin
+        global_writable = 1'b0;
+        global_rdata    = LATENCY_VALUE;
+      end
+      OFFSET_STATUS: begin
+        global_rdata[STATUS_LOCKED]         = locked_next;
+        global_rdata[STATUS_RESYNC_PENDING] = resync_pending_next;
+        global_rdata[STATUS_BANK]           = bank ^ bank_swap;
+        global_rdata[STATUS_SWAP_PENDING]   = swap_pending && !bank_swap;
+        global_rdata[STATUS_MISALIGNED]     = misaligned_next;
+        global_rdata[STATUS_INPUT_ERROR]    = input_error_next;
+        global_rdata[STATUS_CMD_ERROR]      = cmd_error_next;
+        global_rdata[STATUS_OVERFLOW]       = overflow_next;
+        global_rdata[STATUS_RAW_FROZEN]     = raw_frozen;
+        global_rdata[STATUS_SPY_FROZEN]     = spy_frozen;
+      end
+      OFFSET_BANK_SWAP: begin
+        global_rdata = '0;
+      end
+      OFFSET_XING_NUM: begin
+        global_writable = 1'b0;
+        global_rdata    = APB_DATA_W'(xing_num_next);
+      end
+      OFFSET_ORBIT_LEN: begin
+        global_rdata = APB_DATA_W'(orbit_len);
+      end
+      OFFSET_BCR_OFFSET: begin
+        global_rdata = APB_DATA_W'(bcr_offset);
+      end
+      OFFSET_MASK0: begin
+        global_rdata = mask_words[0+:APB_DATA_W];
+      end
+      OFFSET_MASK1: begin
+        global_hit   = (NUM_CHANNELS > 32);
+        global_rdata = mask_words[APB_DATA_W+:APB_DATA_W];
+      end
+      OFFSET_LANE_MODE: begin
+        global_rdata = APB_DATA_W'(lane_mode);
+      end
+      OFFSET_MISALIGN_COUNT: begin
+        global_rdata = misalign_count_next;
+      end
+      OFFSET_INPUT_ERR_COUNT: begin
+        global_rdata = input_err_count_next;
+      end
+      OFFSET_CMD_ERR_COUNT: begin
+        global_rdata = cmd_err_count_next;
+      end
+      OFFSET_TMR_ERR_COUNT: begin
+        global_rdata = tmr_err_count_next;
+      end
+      OFFSET_L1A_COUNT: begin
+        global_rdata = l1a_count_next;
+      end
+      OFFSET_OVERFLOW_COUNT: begin
+        global_rdata = overflow_count_next;
+      end
+      OFFSET_READOUT_CFG: begin
+        global_rdata[READOUT_LOOKBACK_LSB+:LOOKBACK_W] = lookback;
+        global_rdata[READOUT_NSAMPLES_LSB+:NSAMPLES_W] = nsamples;
+      end
+      OFFSET_FREEZE_CFG: begin
+        global_rdata[FREEZE_RAW_BIT] = freeze_raw_on_accept;
+        global_rdata[FREEZE_SPY_BIT] = freeze_spy_on_accept;
+      end
+      OFFSET_FREEZE_CMD: begin
+        global_rdata = '0;
+      end
+      OFFSET_EVENT_NUM: begin
+        global_writable              = 1'b0;
+        global_rdata[0+:EVENT_NUM_W] = event_num;
+      end
+      OFFSET_RAW_POS: begin
+        global_writable                    = 1'b0;
+        global_rdata[0+:HIST_POS_W]        = raw_pos;
+        global_rdata[POS_XING_LSB+:XING_W] = raw_pos_xing;
+      end
+      OFFSET_SPY_POS: begin
+        global_writable                    = 1'b0;
+        global_rdata[0+:SPY_POS_W]         = spy_pos;
+        global_rdata[POS_XING_LSB+:XING_W] = spy_pos_xing;
+      end
+      default: begin
+        global_hit = 1'b0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (offset == OFFSET_LANE_CONST0 + OFFSET_W'(4 * lane)) begin
+            global_hit   = 1'b1;
+            global_rdata = lane_const[lane];
+          end
+        end
+      end
+    endcase
+  end
+
+  // Channel and coefficient registers
+  assign channel_select = paddr[2+:CH_SEL_W];
+
+  always_comb begin
+    channel_rdata                              = '0;
+    channel_rdata[CH_PEDESTAL_LSB+:PEDESTAL_W] = pedestal[channel_select];
+    channel_rdata[CH_PHASE_SEL_BIT]            = phase_sel[channel_select];
+    channel_rdata[CH_DELAY_LSB+:DELAY_W]       = delay[channel_select];
+    channel_rdata[CH_SCALE_LSB+:SCALE_W]       = scale[channel_select];
+  end
+
+  assign coef_group = coef[paddr[11]][paddr[5+:CH_SEL_W]];
+  assign coef_rdata = APB_DATA_W'(coef_group[paddr[4:2]]);
+
+  always_comb begin
+    case (target)
+      TARGET_GLOBAL:  read_data = global_rdata;
+      TARGET_CHANNEL: read_data = channel_rdata;
+      TARGET_COEF:    read_data = coef_rdata;
+      default:        read_data = '0;
+    endcase
+  end
+
+  // Out-of-range values
+  logic readout_error;
+
+  assign write_lookback = pwdata[READOUT_LOOKBACK_LSB+:LOOKBACK_W];
+  assign write_nsamples = pwdata[READOUT_NSAMPLES_LSB+:NSAMPLES_W];
+  assign readout_error  = (write_lookback > LOOKBACK_W'(LOOKBACK_MAX))
+                       || (write_nsamples < NSAMPLES_W'(NSAMPLES_MIN))
+                       || (write_nsamples > NSAMPLES_W'(NSAMPLES_MAX));
+
+  assign value_error  = pwrite && (target == TARGET_GLOBAL)
+                     && (((offset == OFFSET_ORBIT_LEN) && (pwdata[XING_W-1:0] == '0))
+                         || ((offset == OFFSET_READOUT_CFG) && readout_error));
+  assign access_error = (target == TARGET_NONE)
+                     || ((target == TARGET_GLOBAL)
+                         && (!global_hit || (pwrite && !global_writable) || value_error))
+                     || ((target == TARGET_LUT) && !rst_n)
+                     || (((target == TARGET_RAW) || (target == TARGET_SPY)) && (pwrite || !rst_n));
+
+  // ---------------------------------------------------------------------------
+  // Decode registers
+  // ---------------------------------------------------------------------------
+  target_e                           target_q;
+  logic                              write_q;
+  logic                              error_q;
+  logic    [INDEX_W-1:0]             index_q;
+  logic    [   TAPS-1:0][COEF_W-1:0] coef_group_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      target_q     <= TARGET_NONE;
+      write_q      <= 1'b0;
+      error_q      <= 1'b0;
+      index_q      <= '0;
+      coef_group_q <= '0;
+    end else if (setup) begin
+      target_q     <= target;
+      write_q      <= pwrite;
+      error_q      <= access_error;
+      index_q      <= index;
+      coef_group_q <= coef_group;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Calibration LUT access
+  // ---------------------------------------------------------------------------
+  logic lut_start;
+  logic lut_done;
+  logic lut_abort;
+
+  assign lut_start = setup && (target == TARGET_LUT) && rst_n;
+
+  btp_ctrl_lut_port u_lut_port (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .presetn  (presetn),
+      .start    (lut_start),
+      .write    (pwrite),
+      .addr     ({paddr[12+:CH_IDX_W], paddr[2+:LUT_ADDR_W]}),
+      .wdata    (pwdata[ENERGY_W-1:0]),
+      .done     (lut_done),
+      .abort    (lut_abort),
+      .mem_req  (lut_req),
+      .mem_write(lut_write),
+      .mem_addr (lut_addr),
+      .mem_wdata(lut_wdata),
+      .mem_ack  (lut_ack)
+  );
+
+  // ---------------------------------------------------------------------------
+  // History reads
+  // ---------------------------------------------------------------------------
+  logic                      raw_start;
+  logic                      raw_done;
+  logic                      raw_error;
+  logic [    APB_DATA_W-1:0] raw_read_data;
+  logic [RAW_MEM_ADDR_W-1:0] raw_start_addr;
+  logic                      spy_start;
+  logic                      spy_done;
+  logic                      spy_error;
+  logic [    APB_DATA_W-1:0] spy_read_data;
+  logic [SPY_MEM_ADDR_W-1:0] spy_start_addr;
+
+  assign raw_start = setup && (target == TARGET_RAW) && !access_error;
+  assign spy_start = setup && (target == TARGET_SPY) && !access_error;
+
+  assign raw_start_addr = {
+    paddr[RAW_POS_LSB+:HIST_POS_W], paddr[BEAT_LSB+:BEAT_IDX_W], paddr[WORD_LSB+:WORD_IDX_W]
+  };
+  assign spy_start_addr = {
+    paddr[SPY_POS_LSB+:SPY_POS_W], paddr[SPY_CH_LSB+:CH_IDX_W], paddr[SPY_HALF_BIT]
+  };
+
+  btp_ctrl_hist_port #(
+      .ADDR_W(RAW_MEM_ADDR_W)
+  ) u_raw_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .start     (raw_start),
+      .start_addr(raw_start_addr),
+      .frozen    (raw_frozen),
+      .done      (raw_done),
+      .error     (raw_error),
+      .rdata     (raw_read_data),
+      .mem_req   (raw_req),
+      .mem_write (raw_write),
+      .mem_addr  (raw_addr),
+      .mem_wdata (raw_wdata),
+      .mem_ack   (raw_ack),
+      .mem_rdata (raw_rdata)
+  );
+
+  btp_ctrl_hist_port #(
+      .ADDR_W(SPY_MEM_ADDR_W)
+  ) u_spy_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .start     (spy_start),
+      .start_addr(spy_start_addr),
+      .frozen    (spy_frozen),
+      .done      (spy_done),
+      .error     (spy_error),
+      .rdata     (spy_read_data),
+      .mem_req   (spy_req),
+      .mem_write (spy_write),
+      .mem_addr  (spy_addr),
+      .mem_wdata (spy_wdata),
+      .mem_ack   (spy_ack),
+      .mem_rdata (spy_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB response
+  // ---------------------------------------------------------------------------
+  // Register reads are sampled in the setup cycle. The raw-path fields give
+  // their value in that cycle, every other field its access-cycle value.
+  logic                  pready_q;
+  logic                  pslverr_q;
+  logic [APB_DATA_W-1:0] prdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else if (setup && !lut_start && !raw_start && !spy_start) begin
+      pready_q  <= 1'b1;
+      pslverr_q <= access_error;
+      prdata_q  <= (pwrite || access_error) ? '0 : read_data;
+    end else if (lut_done) begin
+      pready_q  <= 1'b1;
+      pslverr_q <= lut_abort;
+      prdata_q  <= (write_q || lut_abort) ? '0 : APB_DATA_W'(lut_rdata);
+    end else if (raw_done) begin
+      pready_q  <= 1'b1;
+      pslverr_q <= raw_error;
+      prdata_q  <= raw_error ? '0 : raw_read_data;
+    end else if (spy_done) begin
+      pready_q  <= 1'b1;
+      pslverr_q <= spy_error;
+      prdata_q  <= spy_error ? '0 : spy_read_data;
+    end else begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+    end
+  end
+
+  // presetn gates the outputs in its first cycle, before the registers clear
+  assign pready  = presetn && pready_q;
+  assign pslverr = presetn && pslverr_q;
+  assign prdata  = presetn ? prdata_q : '0;
+
+  // ---------------------------------------------------------------------------
+  // Write strobes
+  // ---------------------------------------------------------------------------
+  logic write_cycle;
+  logic global_write;
+  logic freeze_cmd_write;
+
+  assign write_cycle  = presetn && pready_q && write_q && !error_q;
+  assign global_write = write_cycle && (target_q == TARGET_GLOBAL);
+
+  function automatic logic global_at(input logic [INDEX_W-1:0] write_index,
+                                     input logic [OFFSET_W-1:0] register_offset);
+    return {write_index, 2'b00} == register_offset;
+  endfunction
+
+  assign clear_misaligned = global_write && global_at(
+      index_q, OFFSET_STATUS
+  ) && pwdata[STATUS_MISALIGNED];
+  assign clear_input_error = global_write && global_at(
+      index_q, OFFSET_STATUS
+  ) && pwdata[STATUS_INPUT_ERROR];
+  assign clear_cmd_error = global_write && global_at(
+      index_q, OFFSET_STATUS
+  ) && pwdata[STATUS_CMD_ERROR];
+  assign clear_overflow = global_write && global_at(
+      index_q, OFFSET_STATUS
+  ) && pwdata[STATUS_OVERFLOW];
+  assign clear_misalign_count = global_write && global_at(index_q, OFFSET_MISALIGN_COUNT);
+  assign clear_input_err_count = global_write && global_at(index_q, OFFSET_INPUT_ERR_COUNT);
+  assign clear_cmd_err_count = global_write && global_at(index_q, OFFSET_CMD_ERR_COUNT);
+  assign clear_l1a_count = global_write && global_at(index_q, OFFSET_L1A_COUNT);
+  assign clear_overflow_count = global_write && global_at(index_q, OFFSET_OVERFLOW_COUNT);
+  assign tmr_count_clear = global_write && global_at(index_q, OFFSET_TMR_ERR_COUNT);
+  assign swap_request = global_write && global_at(index_q, OFFSET_BANK_SWAP) && pwdata[0];
+  assign freeze_cmd_write = global_write && global_at(index_q, OFFSET_FREEZE_CMD);
+
+  assign mask0_write = global_write && global_at(index_q, OFFSET_MASK0);
+  assign mask1_write = global_write && global_at(index_q, OFFSET_MASK1);
+  assign orbit_len_write = global_write && global_at(index_q, OFFSET_ORBIT_LEN);
+  assign bcr_offset_write = global_write && global_at(index_q, OFFSET_BCR_OFFSET);
+  assign lane_mode_write = global_write && global_at(index_q, OFFSET_LANE_MODE);
+  assign readout_cfg_write = global_write && global_at(index_q, OFFSET_READOUT_CFG);
+  assign freeze_cfg_write = global_write && global_at(index_q, OFFSET_FREEZE_CFG);
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_write
+    assign lane_const_write[lane] = global_write && global_at(
+        index_q, OFFSET_LANE_CONST0 + OFFSET_W'(4 * lane)
+    );
+  end
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_write
+    assign channel_write[channel] = write_cycle && (target_q == TARGET_CHANNEL)
+                                 && (index_q[CH_SEL_W-1:0] == CH_SEL_W'(channel));
+    for (genvar coef_bank = 0; coef_bank < BANKS; coef_bank++) begin : g_bank
+      assign coef_write[coef_bank][channel] = write_cycle && (target_q == TARGET_COEF)
+                                           && (index_q[9] == 1'(coef_bank))
+                                           && (index_q[3+:CH_SEL_W] == CH_SEL_W'(channel));
+    end
+  end
+
+  // Write fields
+  assign write_data       = pwdata;
+  assign write_freeze_raw = pwdata[FREEZE_RAW_BIT];
+  assign write_freeze_spy = pwdata[FREEZE_SPY_BIT];
+  assign write_pedestal   = pwdata[CH_PEDESTAL_LSB+:PEDESTAL_W];
+  assign write_phase_sel  = pwdata[CH_PHASE_SEL_BIT];
+  assign write_delay      = pwdata[CH_DELAY_LSB+:DELAY_W];
+  assign write_scale      = pwdata[CH_SCALE_LSB+:SCALE_W];
+
+  // The taps of one channel and bank share a register, so a tap write merges
+  // into the set captured in the setup cycle.
+  always_comb begin
+    write_coefs               = coef_group_q;
+    write_coefs[index_q[2:0]] = pwdata[COEF_W-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Freeze commands
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      trigger_raw  <= 1'b0;
+      trigger_spy  <= 1'b0;
+      unfreeze_raw <= 1'b0;
+      unfreeze_spy <= 1'b0;
+    end else begin
+      trigger_raw  <= freeze_cmd_write && pwdata[TRIGGER_RAW_BIT];
+      trigger_spy  <= freeze_cmd_write && pwdata[TRIGGER_SPY_BIT];
+      unfreeze_raw <= freeze_cmd_write && pwdata[UNFREEZE_RAW_BIT];
+      unfreeze_spy <= freeze_cmd_write && pwdata[UNFREEZE_SPY_BIT];
+    end
+  end
+
+endmodule

@@ -1,0 +1,106 @@
+// =============================================================================
+// btp_ctrl_hist_port.sv : APB read port to one history memory
+// =============================================================================
+
+module btp_ctrl_hist_port
+  import btp_pkg::*;
+#(
+    parameter int unsigned ADDR_W = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic presetn,
+
+    // APB side
+    input  logic                  start,
+    input  logic [    ADDR_W-1:0] start_addr,
+    input  logic                  frozen,
+    output logic                  done,
+    output logic                  error,
+    output logic [APB_DATA_W-1:0] rdata,
+
+    // Memory request
+    output logic                  mem_req,
+    output logic                  mem_write,
+    output logic [    ADDR_W-1:0] mem_addr,
+    output logic [APB_DATA_W-1:0] mem_wdata,
+    input  logic                  mem_ack,
+    input  logic [APB_DATA_W-1:0] mem_rdata
+);
+
+  // ---------------------------------------------------------------------------
+  // Transfer state
+  // ---------------------------------------------------------------------------
+  // The frozen status is checked in the first access cycle, the cycle whose
+  // status a register read would return. An unfreeze takes effect two cycles
+  // after its own access cycle, so a check in the setup cycle could still let
+  // a read through to a recording history.
+  logic              busy_q;
+  logic              check_q;
+  logic              owned_q;
+  logic              req_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic              refuse;
+  logic              abort;
+  logic              launch;
+
+  assign refuse = busy_q && check_q && (!frozen || !rst_n);
+  assign abort  = busy_q && !check_q && !rst_n;
+  assign launch = presetn && rst_n && busy_q && !owned_q && !req_q && (frozen || !check_q);
+  assign done   = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
+  assign error  = refuse || abort;
+  assign rdata  = mem_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      busy_q  <= 1'b0;
+      check_q <= 1'b0;
+      owned_q <= 1'b0;
+    end else begin
+      if (start) begin
+        busy_q <= 1'b1;
+      end else if (done) begin
+        busy_q <= 1'b0;
+      end
+      check_q <= start;
+      if (launch) begin
+        owned_q <= 1'b1;
+      end else if (done) begin
+        owned_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      addr_q <= start_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request handshake
+  // ---------------------------------------------------------------------------
+  // The handshake is reset by rst_n only. A request left by a transfer that
+  // presetn cut runs to its acknowledge unowned, and the next transfer waits
+  // for it to drop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+    end else if (launch) begin
+      req_q <= 1'b1;
+    end else if (req_q && mem_ack) begin
+      req_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (launch) begin
+      mem_addr <= addr_q;
+    end
+  end
+
+  assign mem_req   = req_q;
+  assign mem_write = 1'b0;
+  assign mem_wdata = '0;
+
+endmodule
