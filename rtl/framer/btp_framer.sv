@@ -8,6 +8,7 @@ module btp_framer (
            btp_cfg_if.framer                                                cfg,
            btp_energy_if.sink                                               energies,
            btp_frame_if.framer                                              frame,
+           btp_slot_if.framer                                               slots,
     output logic               [btp_pkg::NUM_LANES*btp_pkg::LANE_WIDTH-1:0] lane_data,
     output logic                                                            frame_start
 );
@@ -119,6 +120,75 @@ module btp_framer (
   end
 
   // ---------------------------------------------------------------------------
+  // Raw slot take
+  // ---------------------------------------------------------------------------
+  // Framed lanes take the ready slots in lane order, using the modes captured
+  // for this frame.
+  localparam int unsigned LANE_SEL_W = $clog2(NUM_LANES);
+
+  logic [   NUM_LANES-1:0]                 raw_lane;
+  logic [   NUM_LANES-1:0][LANE_SEL_W-1:0] lane_rank;
+  logic [SLOT_COUNT_W-1:0]                 raw_lanes;
+  logic [SLOT_COUNT_W-1:0]                 take_count;
+  logic [   NUM_LANES-1:0]                 slot_valid;
+  logic [   NUM_LANES-1:0]                 slot_first;
+  logic [   NUM_LANES-1:0]                 slot_last;
+  logic [   NUM_LANES-1:0][RAW_SLOT_W-1:0] slot_data;
+
+  always_comb begin
+    raw_lanes = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      raw_lane[lane]  = (cfg.lane_mode[lane] == LANE_FILTERED)
+                     || (cfg.lane_mode[lane] == LANE_RAW_ONLY);
+      lane_rank[lane] = LANE_SEL_W'(raw_lanes);
+      raw_lanes = raw_lanes + SLOT_COUNT_W'(raw_lane[lane]);
+    end
+  end
+
+  assign take_count = (slots.ready_count < raw_lanes) ? slots.ready_count : raw_lanes;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      slot_valid[lane] = raw_lane[lane] && (SLOT_COUNT_W'(lane_rank[lane]) < take_count);
+      slot_first[lane] = slot_valid[lane] && slots.first[lane_rank[lane]];
+      slot_last[lane]  = slot_valid[lane] && slots.last[lane_rank[lane]];
+      slot_data[lane]  = slot_valid[lane] ? slots.data[lane_rank[lane]] : '0;
+    end
+  end
+
+  assign slots.take       = start_accept;
+  assign slots.take_count = start_accept ? take_count : '0;
+
+  logic [NUM_LANES-1:0]                 raw_valid_q;
+  logic [NUM_LANES-1:0]                 raw_first_q;
+  logic [NUM_LANES-1:0]                 raw_last_q;
+  logic                                 overflow_q;
+  logic                                 frozen_q;
+  logic [NUM_LANES-1:0][RAW_SLOT_W-1:0] raw_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raw_valid_q <= '0;
+      raw_first_q <= '0;
+      raw_last_q  <= '0;
+      overflow_q  <= 1'b0;
+      frozen_q    <= 1'b0;
+    end else if (start_accept) begin
+      raw_valid_q <= slot_valid;
+      raw_first_q <= slot_first;
+      raw_last_q  <= slot_last;
+      overflow_q  <= slots.overflow;
+      frozen_q    <= frame.frozen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_accept) begin
+      raw_slot_q <= slot_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Energy store
   // ---------------------------------------------------------------------------
   logic [NUM_CHANNELS-1:0][ENERGY_W-1:0] read_energy;
@@ -179,13 +249,23 @@ module btp_framer (
   // Lanes
   // ---------------------------------------------------------------------------
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    header_t header;
+    header_t                       header;
+    frame_beats_t                  raw_frame;
+    logic         [LANE_WIDTH-1:0] raw_beat;
+
+    assign raw_frame = {HEADER_W'(0), ENERGY_FIELD_W'(0), raw_slot_q[lane], CRC_W'(0)};
+    assign raw_beat  = raw_frame[LAST_FRAME_BEAT-read_beat_q];
 
     always_comb begin
       header             = '0;
       header.xing        = xing_q;
       header.mode        = mode_q[lane];
       header.lane        = LANE_NUM_W'(lane);
+      header.raw_valid   = raw_valid_q[lane];
+      header.raw_first   = raw_first_q[lane];
+      header.raw_last    = raw_last_q[lane];
+      header.overflow    = overflow_q;
+      header.frozen      = frozen_q;
       header.bank        = bank_q;
       header.warmup      = read_warmup;
       header.saturated   = read_saturated;
@@ -202,6 +282,7 @@ module btp_framer (
         .header     (header),
         .field_beat (field_beat),
         .energy_mask(energy_mask),
+        .raw_beat   (raw_beat),
         .read_valid (read_valid_q),
         .read_first (read_first),
         .beat_valid (beat_valid_q),

@@ -10,6 +10,7 @@ module btp_lane_tx (
     input  logic [    btp_pkg::HEADER_W-1:0] header,
     input  logic [  btp_pkg::LANE_WIDTH-1:0] field_beat,
     input  logic [  btp_pkg::LANE_WIDTH-1:0] energy_mask,
+    input  logic [  btp_pkg::LANE_WIDTH-1:0] raw_beat,
     input  logic                             read_valid,
     input  logic                             read_first,
     input  logic                             beat_valid,
@@ -54,8 +55,8 @@ module btp_lane_tx (
 
   always_comb begin
     case (lane_mode)
-      LANE_FILTERED: next_beat = field_beat | header_beat;
-      LANE_RAW_ONLY: next_beat = (field_beat & ~energy_mask) | header_beat;
+      LANE_FILTERED: next_beat = field_beat | raw_beat | header_beat;
+      LANE_RAW_ONLY: next_beat = (field_beat & ~energy_mask) | raw_beat | header_beat;
       LANE_CONSTANT: next_beat = {CONST_REPEAT{lane_const}};
       default:       next_beat = prbs_bits;
     endcase

@@ -5,17 +5,22 @@
 module btp_framer_checker
   import btp_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          frame_start_in,
-    input logic [              SLOT_W-1:0]               frame_slot,
-    input logic                                          energy_active,
-    input logic [             SCHED_W-1:0]               energy_sched,
-    input logic [              SLOT_W-1:0]               energy_slot,
-    input logic [        ENERGY_PORTS-1:0]               energy_we,
-    input logic [        ENERGY_PORTS-1:0][CH_IDX_W-1:0] energy_channel,
-    input logic                                          frame_start,
-    input logic [NUM_LANES*LANE_WIDTH-1:0]               lane_data
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             frame_start_in,
+    input logic [              SLOT_W-1:0]                  frame_slot,
+    input logic                                             energy_active,
+    input logic [             SCHED_W-1:0]                  energy_sched,
+    input logic [              SLOT_W-1:0]                  energy_slot,
+    input logic [        ENERGY_PORTS-1:0]                  energy_we,
+    input logic [        ENERGY_PORTS-1:0][   CH_IDX_W-1:0] energy_channel,
+    input logic [           NUM_LANES-1:0][LANE_MODE_W-1:0] lane_mode,
+    input logic [        SLOT_COUNT_W-1:0]                  ready_count,
+    input logic                                             overflow,
+    input logic                                             take,
+    input logic [        SLOT_COUNT_W-1:0]                  take_count,
+    input logic                                             frame_start,
+    input logic [NUM_LANES*LANE_WIDTH-1:0]                  lane_data
 );
 
   localparam int unsigned BEAT_COUNT_W = $clog2(FRAME_BEATS + 1);
@@ -128,6 +133,59 @@ module btp_framer_checker
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Raw slots sent
+  // ---------------------------------------------------------------------------
+  // The header sits in the top bits of beat 0, so each framed lane's flags are
+  // read from lane_data in the frame_start cycle.
+  localparam int unsigned HEADER_LSB = LANE_WIDTH - HEADER_W;
+  localparam int unsigned RAW_VALID_BIT = 15;
+  localparam int unsigned OVERFLOW_BIT = 12;
+
+  logic [   NUM_LANES-1:0] framed_lane;
+  logic [SLOT_COUNT_W-1:0] framed_count;
+  logic [   NUM_LANES-1:0] framed_q        [FRAMER_LEAD];
+  logic [SLOT_COUNT_W-1:0] take_count_q    [FRAMER_LEAD];
+  logic                    overflow_q      [FRAMER_LEAD];
+  logic [SLOT_COUNT_W-1:0] raw_valid_count;
+  logic                    overflow_seen;
+  logic                    overflow_match;
+
+  always_comb begin
+    framed_count = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      framed_lane[lane] = (lane_mode[lane] == LANE_FILTERED) || (lane_mode[lane] == LANE_RAW_ONLY);
+      framed_count      = framed_count + SLOT_COUNT_W'(framed_lane[lane]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    framed_q[0]     <= framed_lane;
+    take_count_q[0] <= take_count;
+    overflow_q[0]   <= overflow;
+    for (int stage = 1; stage < FRAMER_LEAD; stage++) begin
+      framed_q[stage]     <= framed_q[stage-1];
+      take_count_q[stage] <= take_count_q[stage-1];
+      overflow_q[stage]   <= overflow_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    raw_valid_count = '0;
+    overflow_seen   = 1'b0;
+    overflow_match  = 1'b1;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (framed_q[FRAMER_LEAD-1][lane]) begin
+        raw_valid_count = raw_valid_count
+                        + SLOT_COUNT_W'(lane_data[lane*LANE_WIDTH+HEADER_LSB+RAW_VALID_BIT]);
+        overflow_seen = lane_data[lane*LANE_WIDTH+HEADER_LSB+OVERFLOW_BIT];
+        if (overflow_seen != overflow_q[FRAMER_LEAD-1]) begin
+          overflow_match = 1'b0;
+        end
+      end
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -186,6 +244,25 @@ module btp_framer_checker
   a_frame_spacing :
   assert property (frame_start |=> !frame_start [* FRAME_BEATS - 1]);
 
+  // ---------------------------------------------------------------------------
+  // Raw slot take
+  // ---------------------------------------------------------------------------
+  a_take_with_start :
+  assert property (take == start_taken);
+
+  a_take_count_ready :
+  assert property (take |-> (take_count <= ready_count) && (take_count <= framed_count));
+
+  a_take_count_all :
+  assert property (take |-> (take_count == ((ready_count < framed_count) ? ready_count
+                                                                            : framed_count)));
+
+  a_slots_sent_taken :
+  assert property (frame_start |-> (raw_valid_count == take_count_q[FRAMER_LEAD-1]));
+
+  a_overflow_sent :
+  assert property (frame_start |-> overflow_match);
+
   a_idle_lanes_zero :
   assert property (!frame_start && (out_left_q == '0) |-> (lane_data == '0));
 
@@ -201,6 +278,11 @@ bind btp_framer btp_framer_checker u_checker (
     .energy_slot   (energies.slot),
     .energy_we     (energies.we),
     .energy_channel(energies.channel),
+    .lane_mode     (cfg.lane_mode),
+    .ready_count   (slots.ready_count),
+    .overflow      (slots.overflow),
+    .take          (slots.take),
+    .take_count    (slots.take_count),
     .frame_start   (frame_start),
     .lane_data     (lane_data)
 );
