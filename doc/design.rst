@@ -181,14 +181,20 @@ while a frame is in progress is ignored.
 Control
 =======
 
-The APB slave decodes the register map and holds every configuration field in
-a ``btp_tmr_reg``. A free-running counter gives the scrub strobe every 1,024
-cycles.
+The control unit has four parts. The APB slave (``u_apb``) decodes the
+register map, registers the read data in the setup cycle and forwards memory
+accesses to the LUT and the histories. The configuration registers
+(``u_regs``) hold every configuration field in a ``btp_tmr_reg``, with a
+free-running counter that gives the scrub strobe every 1,024 cycles. The status
+registers (``u_status``) hold the overflow flag and count and the bank-swap
+request, and the crossing timer (``u_timer``) holds the rest of the status.
 
 The register MASK0 is the instance ``u_control.u_regs.u_mask0`` of
-``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Testbenches
-flip one of its ``copy_q`` copies to check the voter, the scrub and
-``TMR_ERR_COUNT``.
+``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Each copy is a
+``btp_tmr_copy`` instance ``g_copy[i].u_copy`` whose flops are ``value_q``.
+Testbenches flip one copy to check the voter, the scrub and ``TMR_ERR_COUNT``.
+Each copy is a module of its own with ``keep_hierarchy``, because synthesis
+merged three identical copies inside one module into a single flop.
 
 The crossing timer registers ``adc_strobe`` and the commands in the same cycle
 as the ingress input register, so its phase is the phase of that register.
@@ -197,6 +203,93 @@ Every crossing that starts while the timer is locked pushes a descriptor
 leaves as ``frame_if.start`` at phase 3 three crossings later in the large
 build, and at phase 8 two crossings later in the small build. A re-lock empties
 the queue.
+
+Raw path
+========
+
+Interfaces
+----------
+
+The raw path adds the interfaces of the following table.
+
+.. table:: Raw-path interfaces
+
+   ======================  ====================  =========================================
+   Interface               From, to              Content
+   ======================  ====================  =========================================
+   ``btp_raw_if``          ingress, history      Input beat with masked channels zeroed
+   ``btp_energy_if.spy``   peak, history         Scaled FIR outputs and energies
+   ``btp_hist_if``         history, readout      Copy reads, recording state, copy counts
+   ``btp_slot_if``         readout, framer       Ready raw slots, take per frame
+   ``btp_raw_ctrl_if``     control, raw units    Accept, resync, freeze commands, status
+   ======================  ====================  =========================================
+
+History
+-------
+
+``btp_raw_if`` carries beat ``k`` of every processed crossing in cycle
+``x = k + 1`` (the ingress input register), with ``enabled`` set when any of
+its channels is enabled. A missing beat arrives as zero samples. The history
+registers it and writes the raw SRAM in cycle ``x = k + 2``, at word
+``BEATS * pos + k``. The ring position ``pos`` is the crossing's sequence
+number modulo 256. The sequence number counts processed crossings from 0 after
+``rst_n`` and advances at phase 0. ``hist.current_seq`` is the sequence number
+of the crossing in the ingress input register, valid in every phase, so in the
+cycle of ``raw_ctrl.accept`` it is the sequence number of crossing ``a``.
+
+Writes use the stage-A phases 1 to ``BEATS``. The other phases are copy
+phases (``is_copy_phase``). A copy read is issued by the readout in a copy
+phase, with ``hist.read_addr = {pos, beat}`` (the beat in the low
+``BEAT_IDX_W`` bits), and its data is on ``hist.read_data`` ``HIST_READ_LAT`` = 2 cycles
+later, with zeros for a word whose map bit is clear. A crossing is recorded
+once its last beat is written, and ``last_seq`` then names it. ``first_seq`` is
+the first crossing recorded since ``rst_n`` or the last unfreeze, held at
+most 255 crossings behind ``last_seq`` because older crossings have left the
+ring, and
+``any_recorded`` tells that ``first_seq`` and ``last_seq`` are valid.
+
+APB reads of the raw history use the write phases while it is frozen. The spy
+history is written from ``energy_if`` in cycle ``x = 14 + s``, one word per
+schedule cycle holding the ports of that cycle, so channel ``c`` sits in word
+``channel_sched(c)`` at port ``channel_port(c)``. Both memories use
+``btp_sram_sp`` and have their clocks gated in every cycle without an access.
+
+Freeze
+------
+
+An accept (``raw_ctrl.accept``, in stage-A phase 0 of crossing ``a``) with the
+freeze enable set, or a trigger pulse, freezes a history. A trigger pulse is
+high in the cycle after the APB write and belongs to the crossing in the
+ingress input register in that cycle. The history then records crossing
+``a + 1`` and stops, and sets its frozen status when the last write is done.
+The raw unfreeze waits until ``events_copied`` reaches the value
+``events_accepted`` had at the request, then clears the map.
+
+Readout
+-------
+
+Each accept allocates one of eight event entries, or is dropped when all eight
+are in use. The entry holds the crossing number, event number, ``LB``, ``N``
+and the start sequence ``current_seq - LB``. The copy engine serves entries in
+accept order. It waits while the history is recording and its last needed
+crossing is not yet recorded, and otherwise moves ``BEATS`` or ``2 * BEATS``
+words into the derandomizer. A word of a crossing outside ``first_seq`` to
+``last_seq`` is written as zeros without a history read, and the event is then
+incomplete. The derandomizer is a one-port ``btp_sram_sp`` of
+``8 x RECORD_WORDS`` words. Copy writes take the cycles in which copy read
+data arrives, and the drain reads in the other phases.
+
+The drain sends the oldest copied event as a header slot and data slots. It
+reads the one or two words of each group of eight channels, extracts each
+channel's ``N`` samples into a sample buffer, and cuts slots of
+``SLOT_SAMPLES`` samples. Up to ``NUM_LANES`` finished slots wait in the slot
+buffer, and ``slot.ready_count`` says how many.
+
+The framer takes ``min(ready_count, raw lanes)`` slots in the cycle of
+``frame.start``, and pulses ``slot.take`` with the count in that cycle for
+every frame, even when it takes none. The readout removes the slots taken, and
+refills the buffer within 11 cycles. ``slot.overflow`` is set from a dropped
+accept until the next take.
 
 Power
 =====

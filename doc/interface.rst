@@ -441,54 +441,133 @@ after ``rst_n`` is all ones. A receiver checks it by self-synchronising.
 Raw slots
 ---------
 
-The raw path is specified in section Raw path. Until it carries data, every
-raw slot is zero and ``RAW_VALID``, ``RAW_FIRST``, ``RAW_LAST`` and
-``OVERFLOW`` are 0.
+Each framed lane carries one raw slot of the event stream (section Event
+stream),
+with its flags in the header.
 
 Raw path
 ========
 
-History
--------
+Raw history
+-----------
 
-The raw history records every input beat of every processed crossing (the ADC
-beat, or the test-memory beat during playback, with masked channels as zero)
-for 256 crossings. Each word is one beat of 384 bits. A beat whose channels are
-all masked is not written. A written-word map marks the words written since the
-last core reset or unfreeze, and a word whose map bit is clear reads as zero,
-both over APB and in events.
+The raw history keeps the input beats of the last 256 processed crossings in a
+ring. Each beat is one 384-bit word, with the samples of masked channels
+replaced by zero, so a crossing takes 8 words in the large build and 2 in the
+small build. Ring position ``p`` (0 to 255) holds the crossing recorded ``p``
+positions after the first one recorded following a core reset, modulo 256. A
+beat whose channels are all masked is not written.
 
-The spy history records, for 128 crossings, both FIR outputs of every channel
-after its scale shift, saturated to 16 bits signed, and every energy.
+Each word has a map bit. It is set when the word is written and cleared when
+its beat is skipped because every channel was masked, so a word whose map bit
+is clear reads as zero over APB and in events. ``rst_n`` and an unfreeze clear
+the whole map.
 
-Both histories freeze on an accept (if enabled in ``FREEZE_CFG``) or on a
-software trigger (``FREEZE_CMD``) in crossing ``a``. They record crossing
-``a + 1`` and then stop writing. Software unfreezes a history through
-``FREEZE_CMD``. The unfreeze of the raw history is held pending, with recording
-stopped and the map kept, until every event accepted before the unfreeze
-request has been copied, because clearing the map earlier would deliver those
-events as zeros. Recording resumes at the crossing after the unfreeze takes
-effect. APB reads a history only while it is frozen. A read of a recording
-history completes with PSLVERR.
+Spy history
+-----------
+
+The spy history keeps, for the last 128 processed crossings, both FIR outputs
+of every channel after its scale shift (an arithmetic right shift by
+``SCALE``), saturated to 16 bits signed, and the channel's energy. A masked
+channel records zeros. The spy history is cleared by nothing and holds
+undefined data until it has recorded.
+
+Freeze
+------
+
+Each history freezes on an accept, if enabled in ``FREEZE_CFG``, or on a
+software trigger through ``FREEZE_CMD``, in crossing ``a``. A software trigger
+belongs to the crossing ``n`` with ``T(n)`` at or before its access cycle and
+``T(n+1)`` after it. A frozen history records crossing ``a + 1`` and then stops
+writing, so the triggering accept's own event is always recorded whole. A
+trigger while frozen has no effect.
+
+Software unfreezes each history through ``FREEZE_CMD``. The spy history starts
+recording again with the next crossing. The unfreeze of the raw history is held
+pending, with recording stopped and the map kept, until every event accepted
+before the request has been copied. Then the map is cleared and recording
+starts again with the next crossing. ``STATUS.RAW_FROZEN`` stays set while the
+unfreeze is pending. ``rst_n`` unfreezes both histories.
+
+``STATUS.RAW_FROZEN`` is set from cycle ``T(a+1) + BEATS + 2``, when the last
+beat of crossing ``a + 1`` has been written, and ``STATUS.SPY_FROZEN`` from
+cycle ``T(a+1) + 26``, when its last spy word has been written. A raw unfreeze
+that needs no wait takes effect with the first crossing ``n`` whose ``T(n)`` is
+at or after the access cycle of the request: crossing ``n`` is recorded, and
+the status is clear from cycle ``T(n) + 2``. A raw unfreeze that waits takes
+effect with the first crossing that starts after the wait ends. The spy history
+resumes with the first crossing whose spy words are written after the request,
+and its status clears then.
+
+APB reads a history only while its status shows it frozen. A read of a
+recording history completes with PSLVERR, and a history read has ``pready``
+high at most 16 cycles after its first access cycle.
+``RAW_POS`` and ``SPY_POS`` give the ring position and crossing number of the
+last crossing recorded, so software can find a crossing in the ring.
 
 Events
 ------
 
-Each accept in crossing ``a`` latches ``LOOKBACK`` (0 to 200) and ``NSAMPLES``
-(2 to 8). The event holds, for every channel, the ``N`` raw samples that start
-at sample 0 of crossing ``a - LOOKBACK``. Up to eight events wait in the
-derandomizer. An accept that finds eight events is dropped, increments
-``OVERFLOW_COUNT`` and sets ``OVERFLOW`` in the next frame header. The event
-number counts every accept, dropped or not.
+Each accepted L1A in crossing ``a`` latches ``LOOKBACK`` (``LB``, 0 to 200) and
+``NSAMPLES`` (``N``, 2 to 8) and takes the next event number (16 bits, cleared
+by ``rst_n`` and by a resync). The event holds, for every channel, ``N`` raw
+samples: samples 0 to 3 of crossing ``a - LB`` and then, when ``N`` is above 4,
+samples 0 to ``N - 5`` of crossing ``a - LB + 1``. Each sample is the recorded
+value, or zero when its word's map bit is clear or its crossing was not
+recorded.
 
-Events are sent in accept order, each as one header slot followed by data
-slots. The header slot holds the crossing number, the event number, ``LB``,
-``N`` and flags (incomplete). The data slots hold each channel's ``N`` samples
-in channel order, 12 bits each, packed whole (12 samples per slot in the large
-build, 14 in the small build). In each frame, the lanes in filtered or raw-only
-mode take the next slots in lane order, and the lanes in other modes take
-none. The event in transmission always finishes. The readout does not advance
-while no frame is sent.
+Up to eight events wait in the derandomizer, counted from the accept until the
+event's last slot is sent. An accept that finds eight events is dropped. It
+increments ``OVERFLOW_COUNT`` and sets ``STATUS.OVERFLOW``, and ``OVERFLOW`` is
+set on every lane of the first frame whose ``frame_start`` is at or after
+``T(a) + 5``. A dropped accept still takes its event number, so a receiver
+sees the gap.
+
+An event is incomplete when one of its crossings was not recorded: before the
+first crossing recorded after a core reset or an unfreeze, or after the last
+crossing recorded before a freeze. Masked beats do not make an event
+incomplete.
+
+Events are copied from the raw history in accept order. Copying never waits on
+a frozen history, and a copy reads the words of one crossing only after that
+crossing has been recorded. Every event is copied within 48 crossings of its
+accept, before its crossings can be overwritten, because ``LB`` is at most 200.
+
+Event stream
+------------
+
+Every event is sent as one header slot and then its data slots, in accept
+order. The header slot has the fields of the following table, most significant
+first, and zero in its remaining bits.
+
+.. table:: Event header slot
+
+   ========  ========================================
+   Bits      Field
+   ========  ========================================
+   12        Crossing number of the accept
+   16        Event number
+   8         ``LB``
+   4         ``N``
+   1         Incomplete
+   ========  ========================================
+
+The data slots carry the event's samples in order: channel 0 samples 0 to
+``N - 1``, then channel 1, up to the last channel, including masked channels
+as zeros. Each slot holds 12 samples (large build) or 14 samples (small
+build), the first in the most significant 12 bits. The last slot is padded
+with zeros, and so are the 8 spare bits of a small-build slot. An event has
+``ceil(N x channels / samples per slot)`` data slots.
+
+In each frame the lanes in filtered or raw-only mode, in lane order, take the
+next slots of the stream, as many as the readout has ready. A lane without a
+slot carries a zero raw slot with ``RAW_VALID`` clear. ``RAW_FIRST`` marks the
+header slot and ``RAW_LAST`` the last data slot of an event. The lane modes are
+the set captured for the frame (section Lane modes), so a mode change never
+loses or invents a slot. The readout does not advance while no frame is sent.
+
+A resync drops every event whose header slot has not been sent. The event in
+transmission finishes.
 
 Registers
 =========
@@ -499,6 +578,9 @@ Unmapped or unaligned addresses, writes to read-only registers and out-of-range
 values complete with ``pslverr`` high and change nothing. Reserved bits read as
 zero and are ignored on writes. A write takes effect at the end of its access
 cycle, and a read returns the value the register holds in its access cycle.
+The fields that the raw path owns (``STATUS.RAW_FROZEN``, ``STATUS.SPY_FROZEN``,
+``EVENT_NUM``, ``RAW_POS`` and ``SPY_POS``) return their value in the setup
+cycle of the read, one cycle earlier.
 
 Access types are RW (read and write), RO (read only), W1C (write 1 to clear),
 WO (write only, reads as zero) and RC (read, and any write clears the counter).
@@ -538,6 +620,8 @@ The global registers are listed in the following table.
    0x000C4   FREEZE_CFG       RW      0             [0] raw on accept, [1] spy on accept
    0x000C8   FREEZE_CMD       WO      0             [0] trigger raw, [1] trigger spy, [2] unfreeze raw, [3] unfreeze spy
    0x000CC   EVENT_NUM        RO      0             [15:0] number of the next accept
+   0x000D0   RAW_POS          RO      0             [7:0] ring position, [27:16] crossing number of the last raw crossing recorded
+   0x000D4   SPY_POS          RO      0             [6:0] ring position, [27:16] crossing number of the last spy crossing recorded
    0x000E0   PLAYBACK_CFG     RW      0             [4:0] crossings minus 1, [8] loop
    0x000E4   PLAYBACK_CMD     WO      0             [0] arm, [1] start, [2] stop
    ========  ===============  ======  ============  ==========================================
@@ -597,8 +681,8 @@ reset.
    ===================  =======================================  ==========================================
    Calibration LUT      ``0x40000 + 0x1000*c + 4e``              [7:0] entry ``e`` (0 to 1023) of channel ``c``
    Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31)
-   Raw history          ``0xA0000 + 0x40*(8x + k) + 4w``         Word ``w`` of beat ``k`` of history crossing ``x`` (0 to 255)
-   Spy history          ``0xC0000 + 8*(64x + c) + 4h``           ``h`` = 0: both FIR outputs [31:16] odd, [15:0] even; ``h`` = 1: [7:0] energy
+   Raw history          ``0xA0000 + 0x40*(8p + k) + 4w``         Word ``w`` of beat ``k`` at ring position ``p`` (0 to 255)
+   Spy history          ``0xC0000 + 8*(64p + c) + 4h``           ``h`` = 0: [31:16] output 2n+1, [15:0] output 2n; ``h`` = 1: [7:0] energy
    ===================  =======================================  ==========================================
 
 Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
@@ -639,7 +723,8 @@ Every configuration field is held in three copies and read through a majority
 voter. Every 1,024 cycles all copies are rewritten with the voted value. A
 scrub that finds any copy different from the voted value increments
 ``TMR_ERR_COUNT``. The copies are kept apart through synthesis and layout. The
-testbench reaches them as ``copy_q`` in each instance of ``btp_tmr_reg``.
+testbench reaches copy ``i`` as ``g_copy[i].u_copy.value_q`` in each instance of
+``btp_tmr_reg``.
 
 Requests that meet
 ==================

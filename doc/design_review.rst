@@ -1,0 +1,150 @@
+===============================================
+Bariloche-TPG Design Review
+===============================================
+
+.. sectnum::
+
+Findings
+========
+
+The plan was reviewed before design work by working concrete cases through it:
+operations that meet on one state, full queues, errors and resets in
+mid-operation, and the budgets. Each finding below was fixed in the plan and the
+specification unless the fix column gives the reason for none. The last column
+names the test or run that covers the finding, or says that it is not yet run.
+Test names are those of ``make test``.
+
+The findings of the first review are given in the following table.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With a double-buffered energy store, crossing n+2 rewrote a channel's
+       entry before the frame of crossing n had read it, so frames carried the
+       energies of two crossings later.
+     - Critical
+     - The store is a ring of three crossing slots and the latency is 33
+       cycles. A bound assertion checks that no slot is rewritten before its
+       frame has read it.
+     - ``consecutive`` in both builds, with the framer checker bound
+   * - 2
+     - With freeze on accept, the history clock was gated, so the copy could
+       not read the frozen event. At a look-back of 0 the copy waited for a
+       crossing that was never recorded, and every later event stalled.
+     - Critical
+     - Freezing stops writes only, after crossing a + 1. The copy keeps its
+       read phases and never waits on a frozen history.
+     - ``raw_freeze``, with the history read back over APB
+   * - 3
+     - Beats whose channels were all masked were never written, so events
+       and history reads returned stale or undefined samples with no flag.
+     - Serious
+     - A written-word map, cleared by core reset and unfreeze. Unwritten words
+       read as zero, and the incomplete flag marks crossings not recorded.
+     - ``raw_masks``
+   * - 4
+     - A resync with a shifted strobe re-locked the timer inside a frame,
+       cutting the frame or mixing two crossings in the static schedules.
+     - Serious
+     - A strobe at phase 0 changes nothing. A shifted strobe lets the frame in
+       progress finish, the lanes idle until the new timing, and the trigger
+       path re-enters warm-up. The readout does not advance without frames.
+     - ``resync`` and ``raw_resync``
+   * - 5
+     - A lane-mode change between the readout's and the framer's sampling
+       points lost a raw slot or sent a slot with no data.
+     - Serious
+     - The lane modes are captured once per frame, and that set decides both
+       the frame content and the slots taken.
+     - ``lanes``, ``raw_lanes`` and the framer checker, which asserts that
+       the slots taken equal the slots sent in every frame
+   * - 6
+     - With a non-zero BCR offset, a correct BCR was flagged as misaligned in
+       every orbit, and a BCR that came early by the offset was missed.
+     - Moderate
+     - Misalignment is flagged when the number the crossing would have had
+       without the BCR differs from the offset.
+     - ``bcr``
+   * - 7
+     - In the small build the two jobs of channels 1, 4, 7, 10 and 13 fall in
+       different schedule cycles, and the window of output 2n-1 starts at a
+       sample the current window no longer holds.
+     - Serious
+     - The peak unit holds the first result until the second arrives. Every
+       FIR result carries the saturation flag of its own window.
+     - ``small_sat`` and ``fir_unit`` in the small build
+   * - 8
+     - After a bank swap, the first crossing's peak decision compares outputs
+       of both banks, and a pulse fired twice with bank B = 2 x bank A.
+     - Moderate
+     - The behaviour is specified, the reference model computes every output
+       with the bank of its own crossing, and the header carries the bank.
+     - ``bank_swap``
+   * - 9
+     - About 38,000 flops were clocked every cycle whatever the mask, which
+       made the 40 % power ratio unreachable.
+     - Serious
+     - Every storage array is clock-gated by its write enable, and the
+       configuration is held once. Each field is consumed at one point per
+       crossing.
+     - Not measured. ``make power`` annotated only the port pins of the
+       netlist from the RTL activity and stops on that. The storage gating is
+       in place but its effect is unmeasured.
+   * - 10
+     - Latency measured from each channel's own beat differed by channel and
+       by build.
+     - Moderate
+     - Latency is defined per crossing, from its last input beat to frame beat
+       0, and is 33 cycles in both builds.
+     - ``consecutive`` and every test through the lane monitor, both builds
+
+The second review worked four further cases through the plan. They are given
+in the following table.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - A timer out of phase counted every strobe as an error and ignored the
+       resync, which also arrived out of phase, so the block could never
+       re-lock without a core reset.
+     - Serious
+     - A resync alone is accepted in every phase and re-locks to the next
+       strobe. The other commands keep the phase-0 rule.
+     - ``resync`` with the resync sent at the drifted phase
+   * - 12
+     - With undershooting taps, a saturated flat top fired a second output
+       whose window still held the saturated samples, and the override forced
+       it to 255.
+     - Serious
+     - Each channel keeps a bit that lets one run of saturated windows force
+       only its first firing output with a non-zero address.
+     - ``flat_top``
+   * - 13
+     - Synthesis can merge the three identical configuration copies into one
+       flop, which leaves the voter as a wire.
+     - Serious
+     - The first synthesis showed the merge (MASK0 kept 32 of its 96 flops).
+       Each copy is now a module of its own with ``keep_hierarchy``.
+     - ``make synth`` flop count of MASK0. The upset test on the netlist is
+       not yet run.
+   * - 14
+     - An unfreeze cleared the written-word map while accepted events still
+       waited to be copied, so they were delivered as zeros.
+     - Serious
+     - The unfreeze is held pending, with the map kept, until every event
+       accepted before it has been copied.
+     - ``raw_freeze``, with an accept and an immediate unfreeze
