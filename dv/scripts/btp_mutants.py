@@ -157,7 +157,7 @@ def run_row(row, build_dir, seed):
     build = "large"
     outcome, log = "survived", ""
     for test in row["test"].split("+"):
-        command = ["make", "-s", "-C", work, "BUILD_DIR=build",
+        command = ["make", "-s", "-C", work, "BUILD_DIR=build", "SIM_CFLAGS=-O0",
                    f"SEED={seed}", "JOBS=1", "test-one", f"TEST={test}", f"BUILD={build}"]
         result = subprocess.run(command, capture_output=True, text=True, check=False,
                                 timeout=3600)

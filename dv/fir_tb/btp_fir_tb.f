@@ -1,0 +1,1 @@
+dv/fir_tb/btp_fir_tb.sv

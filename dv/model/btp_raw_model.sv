@@ -1,0 +1,1379 @@
+// =============================================================================
+// btp_raw_model.sv : reference model of histories, freeze and events
+// =============================================================================
+
+package btp_raw_model_pkg;
+  import btp_pkg::*;
+  import btp_tb_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RAW_SLACK = 3;
+  localparam int unsigned HIST_ACCESS_MAX = 16;
+  localparam int unsigned COPY_BOUND_XINGS = 48;
+  localparam int unsigned COPY_BOUND = COPY_BOUND_XINGS * PHASES;
+  localparam int unsigned OVERFLOW_LEAD = 5;
+  localparam int unsigned FROZEN_DONE = BEATS + 2;
+  localparam int unsigned SPY_DONE = 26;
+  localparam int unsigned UNFREEZE_DONE = 2;
+
+  // The status fields of the raw path are read in the setup cycle, so a read
+  // sees a change one access cycle after the field takes it.
+  localparam int unsigned READ_EARLY = 1;
+  localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
+  localparam int unsigned MAX_RAW_REPORTS = 30;
+
+  // A slot leaves the readout when the framer takes it, three cycles before
+  // frame_start, and is on the lanes until the frame ends. The specification
+  // counts an event as held until its last slot is sent, without giving the
+  // cycle, so the release may fall anywhere in that span.
+  localparam int unsigned RELEASE_BEFORE = FRAMER_LEAD;
+  localparam int unsigned RELEASE_AFTER = FRAME_BEATS - 1;
+
+  // The drop decision of an accept waits until every frame whose take could
+  // come before the accept has been seen whole.
+  localparam int unsigned DROP_DECIDE = RELEASE_BEFORE + FRAME_BEATS;
+
+  // Header fields of a frame
+  localparam int unsigned H_RAW_VALID = 15;
+  localparam int unsigned H_RAW_FIRST = 14;
+  localparam int unsigned H_RAW_LAST = 13;
+  localparam int unsigned H_OVERFLOW = 12;
+  localparam int unsigned H_FROZEN = 11;
+
+  // Header slot fields, most significant first
+  localparam int unsigned HS_XING_W = XING_W;
+  localparam int unsigned HS_EVENT_W = EVENT_NUM_W;
+  localparam int unsigned HS_LB_W = LOOKBACK_W;
+  localparam int unsigned HS_N_W = NSAMPLES_W;
+  localparam int unsigned HS_TOP = RAW_SLOT_W - 1;
+  localparam int unsigned HS_FIELDS_W = HS_XING_W + HS_EVENT_W + HS_LB_W + HS_N_W + 1;
+
+  localparam int unsigned MAX_DATA_SLOTS =
+      (NSAMPLES_MAX * NUM_CHANNELS + SLOT_SAMPLES - 1) / SLOT_SAMPLES;
+
+  // Register map of the raw path
+  localparam logic [19:0] A_STATUS = 20'h00010;
+  localparam logic [19:0] A_OVERFLOW_COUNT = 20'h00094;
+  localparam logic [19:0] A_READOUT_CFG = 20'h000C0;
+  localparam logic [19:0] A_FREEZE_CFG = 20'h000C4;
+  localparam logic [19:0] A_FREEZE_CMD = 20'h000C8;
+  localparam logic [19:0] A_EVENT_NUM = 20'h000CC;
+  localparam logic [19:0] A_RAW_POS = 20'h000D0;
+  localparam logic [19:0] A_SPY_POS = 20'h000D4;
+  localparam logic [19:0] A_RAW_MEM = 20'hA0000;
+  localparam logic [19:0] A_SPY_MEM = 20'hC0000;
+  localparam logic [19:0] A_SPY_END = 20'hD0000;
+  localparam int unsigned RAW_WORDS = BEAT_W / 32;
+
+  localparam int unsigned ST_OVERFLOW = 11;
+  localparam int unsigned ST_RAW_FROZEN = 16;
+  localparam int unsigned ST_SPY_FROZEN = 17;
+
+  localparam logic [31:0] READOUT_DEFAULT = 32'h0000_0800;
+
+  // ---------------------------------------------------------------------------
+  // Facts of one cycle from the main model
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit                    start;
+    int unsigned           number;
+    bit                    accept;
+    bit                    resync;
+    bit [NUM_CHANNELS-1:0] mask;
+  } btp_raw_facts_t;
+
+  // Explicit X values are randomised by the simulator, so open
+  // predictions are kept as a separate value.
+  typedef enum {
+    EXPECT_0,
+    EXPECT_1,
+    EXPECT_ANY
+  } expect_e;
+
+  function automatic bit expect_fails(expect_e expected, logic seen);
+    if (expected == EXPECT_ANY) return 0;
+    return seen !== ((expected == EXPECT_1) ? 1'b1 : 1'b0);
+  endfunction
+
+  typedef enum {
+    REC_NO,
+    REC_YES,
+    REC_UNKNOWN
+  } rec_e;
+
+  typedef enum {
+    EV_PENDING,
+    EV_KEEP,
+    EV_MAYBE,
+    EV_DROP,
+    EV_RESYNC_MAYBE,
+    EV_RESYNC_DROP,
+    EV_LOST
+  } event_state_e;
+
+  typedef struct {
+    logic [RAW_SLOT_W-1:0] data;
+    logic [RAW_SLOT_W-1:0] care;
+  } btp_raw_slot_t;
+
+  // ---------------------------------------------------------------------------
+  // Value over time, with unknown spans
+  // ---------------------------------------------------------------------------
+  class btp_raw_timeline;
+    longint unsigned from [$];
+    longint          value[$];
+    bit              known[$];
+
+    function new(longint initial_value);
+      from.push_back(0);
+      value.push_back(initial_value);
+      known.push_back(1);
+    endfunction
+
+    // Changes are entered in time order, a later entry replacing any at or after it
+    function void set(longint unsigned at, longint new_value, bit is_known = 1);
+      while (from.size() > 1 && from[$] >= at) begin
+        void'(from.pop_back());
+        void'(value.pop_back());
+        void'(known.pop_back());
+      end
+      from.push_back(at);
+      value.push_back(new_value);
+      known.push_back(is_known);
+      while (from.size() > 64) begin
+        void'(from.pop_front());
+        void'(value.pop_front());
+        void'(known.pop_front());
+      end
+    endfunction
+
+    function int index_at(longint unsigned at);
+      int found;
+      found = 0;
+      foreach (from[i]) if (from[i] <= at) found = i;
+      return found;
+    endfunction
+
+    function longint latest();
+      return value[$];
+    endfunction
+
+    // The value is certain over the span and returned
+    function bit steady(longint unsigned first, longint unsigned last, output longint result);
+      int i0;
+      int i1;
+      i0 = index_at(first);
+      i1 = index_at(last);
+      result = value[i1];
+      for (int i = i0; i <= i1; i++) begin
+        if (!known[i] || value[i] != value[i1]) return 0;
+      end
+      return 1;
+    endfunction
+
+    // A read may see any value held in the span
+    function bit allows(longint unsigned first, longint unsigned last, longint seen);
+      int i0;
+      int i1;
+      i0 = index_at(first);
+      i1 = index_at(last);
+      for (int i = i0; i <= i1; i++) begin
+        if (!known[i] || value[i] == seen) return 1;
+      end
+      return 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One processed crossing
+  // ---------------------------------------------------------------------------
+  class btp_raw_xing;
+    longint unsigned                t0;
+    longint                         seq;
+    int unsigned                    number;
+    rec_e                           raw_state;
+    rec_e                           spy_state;
+    int unsigned                    beats_taken;
+    logic            [  BEAT_W-1:0] word        [       BEATS];
+    bit                             written     [       BEATS];
+    logic            [   SPY_W-1:0] spy_even    [NUM_CHANNELS];
+    logic            [   SPY_W-1:0] spy_odd     [NUM_CHANNELS];
+    logic            [ENERGY_W-1:0] spy_energy  [NUM_CHANNELS];
+    bit                             spy_care    [NUM_CHANNELS];
+    bit                             spy_done;
+
+    function new(longint unsigned start, longint number_seq, int unsigned num);
+      t0 = start;
+      seq = number_seq;
+      number = num;
+      raw_state = REC_NO;
+      spy_state = REC_NO;
+      beats_taken = 0;
+      spy_done = 0;
+      foreach (word[k]) begin
+        word[k] = '0;
+        written[k] = 0;
+      end
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // One accept
+  // ---------------------------------------------------------------------------
+  class btp_raw_event;
+    longint unsigned accept_cycle;
+    longint          seq;
+    longint          first_seq;
+    int unsigned     xing_number;
+    int unsigned     event_num;
+    int unsigned     lookback;
+    int unsigned     nsamples;
+    event_state_e    state;
+    bit              stopped_at_accept;
+    bit              header_seen;
+    longint unsigned header_frame;
+    bit              last_seen;
+    longint unsigned last_frame;
+    longint unsigned resync_cycle;
+    bit              resynced;
+    int unsigned     clear_epoch;
+
+    function int unsigned data_slots();
+      return (nsamples * NUM_CHANNELS + SLOT_SAMPLES - 1) / SLOT_SAMPLES;
+    endfunction
+  endclass
+
+  // Map clear by an unfreeze, at a cycle between lo and hi
+  typedef struct {
+    longint          boundary;
+    longint unsigned request;
+    longint unsigned lo;
+    longint unsigned hi;
+  } btp_raw_clear_t;
+
+  // ---------------------------------------------------------------------------
+  // Raw-path model
+  // ---------------------------------------------------------------------------
+  class btp_raw_model;
+    int unsigned                  errors;
+    longint unsigned              apb_checked;
+    longint unsigned              hist_reads_checked;
+    longint unsigned              spy_reads_checked;
+
+    // Configuration
+    int unsigned                  lookback;
+    int unsigned                  nsamples;
+    bit                           freeze_raw_on_accept;
+    bit                           freeze_spy_on_accept;
+
+    // Crossings
+    longint                       seq;
+    longint                       seq_base;
+    bit                           any_xing;
+    btp_raw_xing                  current;
+    btp_raw_xing                  by_seq[longint];
+    btp_raw_xing                  by_t0[longint unsigned];
+
+    // Raw recording
+    bit                           raw_stopping;
+    longint                       raw_stop_seq;
+    bit                           raw_frozen;
+    bit                           raw_unfreezing;
+    bit                           raw_unfreeze_exact;
+    longint unsigned              raw_unfreeze_request;
+    longint                       raw_unfreeze_boundary;
+    btp_raw_clear_t               clears                  [         $];
+
+    // Spy recording
+    bit                           spy_stopping;
+    longint                       spy_stop_seq;
+    bit                           spy_frozen;
+    bit                           spy_resuming;
+
+    // Raw ring seen over APB
+    logic            [BEAT_W-1:0] ring_word               [HIST_XINGS] [BEATS];
+    bit                           ring_map                [HIST_XINGS] [BEATS];
+    bit                           ring_care               [HIST_XINGS] [BEATS];
+    longint                       ring_seq                [HIST_XINGS] [BEATS];
+
+    // Spy ring seen over APB
+    btp_raw_xing                  spy_ring                [ SPY_XINGS];
+
+    // Events
+    btp_raw_event                 events                  [         $];
+    int unsigned                  next_event_num;
+    int unsigned                  stream_index;
+    int unsigned                  decide_from;
+    int unsigned                  live_from;
+    longint unsigned              events_accepted;
+    longint unsigned              events_dropped;
+    longint unsigned              events_maybe;
+    longint unsigned              events_received;
+    int unsigned                  clear_epoch;
+
+    // Status and counters
+    btp_raw_timeline              st_raw_frozen;
+    btp_raw_timeline              st_spy_frozen;
+    longint unsigned              overflow_clear_cycle;
+    btp_raw_timeline              st_event_num;
+    btp_raw_timeline              st_raw_pos;
+    btp_raw_timeline              st_spy_pos;
+    longint unsigned              overflow_low;
+    longint unsigned              overflow_high;
+    longint unsigned              overflow_at             [         $];
+
+    // APB observation
+    bit                           apb_open;
+    longint unsigned              apb_setup_cycle;
+    bit                           preset_seen;
+    longint unsigned              now;
+    bit                           trace;
+
+    function new();
+      errors = 0;
+      apb_checked = 0;
+      hist_reads_checked = 0;
+      spy_reads_checked = 0;
+      st_raw_frozen = new(0);
+      st_spy_frozen = new(0);
+      overflow_clear_cycle = 0;
+      st_event_num = new(0);
+      st_raw_pos = new(0);
+      st_spy_pos = new(0);
+      events_accepted = 0;
+      events_dropped = 0;
+      events_maybe = 0;
+      events_received = 0;
+      clear_epoch = 0;
+      seq = -1;
+      apb_open = 0;
+      preset_seen = 0;
+      now = 0;
+      trace = $test$plusargs("raw_trace");
+      foreach (spy_ring[p]) spy_ring[p] = null;
+      config_defaults();
+      core_reset(0);
+    endfunction
+
+    function void report(string text);
+      errors++;
+      if (errors <= MAX_RAW_REPORTS) $display("RAW MODEL ERROR: cycle %0d: %s", now, text);
+      else if (errors == MAX_RAW_REPORTS + 1)
+        $display("RAW MODEL ERROR: further errors counted only");
+    endfunction
+
+    local function void config_defaults();
+      lookback = READOUT_DEFAULT[7:0];
+      nsamples = READOUT_DEFAULT[11:8];
+      freeze_raw_on_accept = 0;
+      freeze_spy_on_accept = 0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Core reset
+    // -------------------------------------------------------------------------
+    local function void core_reset(longint unsigned cycle);
+      seq_base = seq + 1;
+      any_xing = 0;
+      current = null;
+      raw_stopping = 0;
+      raw_frozen = 0;
+      raw_unfreezing = 0;
+      spy_stopping = 0;
+      spy_frozen = 0;
+      spy_resuming = 0;
+      foreach (ring_map[p, k]) begin
+        ring_word[p][k] = '0;
+        ring_map[p][k]  = 0;
+        ring_care[p][k] = 1;
+        ring_seq[p][k]  = -1;
+      end
+      foreach (events[i]) begin
+        if (events[i].state == EV_MAYBE) events_maybe--;
+        if (events[i].state != EV_DROP && events[i].state != EV_RESYNC_DROP)
+          events[i].state = EV_LOST;
+      end
+      stream_index   = events.size();
+      decide_from    = events.size();
+      live_from      = events.size();
+      next_event_num = 0;
+      overflow_low   = 0;
+      overflow_high  = 0;
+      overflow_at.delete();
+      clear_epoch++;
+      if (st_raw_frozen.latest() != 0) st_raw_frozen.set(cycle + 1, 0);
+      if (st_spy_frozen.latest() != 0) st_spy_frozen.set(cycle + 1, 0);
+      overflow_clear_cycle = cycle + 1;
+      if (st_event_num.latest() != 0) st_event_num.set(cycle + 1, 0);
+      if (st_raw_pos.latest() != 0) st_raw_pos.set(cycle + 1, 0);
+      if (st_spy_pos.latest() != 0) st_spy_pos.set(cycle + 1, 0);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Cycle step, after the main model
+    // -------------------------------------------------------------------------
+    function void step(longint unsigned cycle, btp_port_sample_t in, btp_raw_facts_t facts);
+      now = cycle;
+      if (!in.rst_n) begin
+        core_reset(cycle);
+        observe_apb(cycle, in);
+        return;
+      end
+
+      // A crossing starting in this cycle is the one a command in this cycle belongs to
+      if (facts.start) start_xing(cycle, facts);
+      observe_apb(cycle, in);
+      if (current != null && cycle - current.t0 < BEATS) take_beat(cycle, in, facts);
+      if (facts.resync) take_resync(cycle);
+      if (facts.accept) take_accept(cycle);
+      decide_drops(cycle);
+      prune(cycle);
+    endfunction
+
+    local function void observe_apb(longint unsigned cycle, btp_port_sample_t in);
+      if (in.apb_setup) apb_open = 1;
+      if (in.apb_setup) apb_setup_cycle = cycle;
+      if (in.apb_done && in.presetn && preset_seen) observe_transfer(cycle, in);
+      if (in.apb_done) apb_open = 0;
+      if (!in.presetn) begin
+        preset_seen = 1;
+        apb_open = 0;
+        config_defaults();
+      end
+    endfunction
+
+    local function void prune(longint unsigned cycle);
+      if (cycle % 1024 != 0) return;
+      begin
+        longint stale[$];
+        foreach (by_seq[s]) if (s + 4 * HIST_XINGS < seq) stale.push_back(s);
+        foreach (stale[i]) begin
+          void'(by_t0.delete(by_seq[stale[i]].t0));
+          by_seq.delete(stale[i]);
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Crossings and beats
+    // -------------------------------------------------------------------------
+    local function void start_xing(longint unsigned cycle, btp_raw_facts_t facts);
+      btp_raw_xing x;
+      seq++;
+      x = new(cycle, seq, facts.number);
+      any_xing = 1;
+
+      // Raw recording
+      if (raw_unfreezing || raw_frozen) x.raw_state = REC_NO;
+      else if (raw_stopping && seq > raw_stop_seq) x.raw_state = REC_NO;
+      else x.raw_state = REC_YES;
+
+      // Spy recording
+      if (spy_frozen) x.spy_state = REC_NO;
+      else if (spy_stopping && seq > spy_stop_seq) x.spy_state = REC_NO;
+      else x.spy_state = REC_YES;
+
+      // The crossing cut by a re-lock keeps whatever was written
+      if (current != null && current.beats_taken < BEATS && current.raw_state == REC_YES)
+        current.raw_state = REC_UNKNOWN;
+      current = x;
+      by_seq[seq] = x;
+      by_t0[cycle] = x;
+
+      if (raw_unfreezing) resume_raw(x);
+      if (spy_resuming) resume_spy(x);
+    endfunction
+
+    local function void take_beat(longint unsigned cycle, btp_port_sample_t in,
+                                  btp_raw_facts_t facts);
+      int unsigned k;
+      int unsigned p;
+      logic [BEAT_W-1:0] word;
+      bit enabled;
+      btp_raw_xing x;
+      x = current;
+      k = int'(cycle - x.t0);
+      if (k != x.beats_taken) return;
+      word = in.adc_valid ? in.adc_data : '0;
+      enabled = 0;
+      for (int i = 0; i < CH_PER_BEAT; i++) begin
+        if (facts.mask[CH_PER_BEAT*k+i]) word[CH_BEAT_W*i+:CH_BEAT_W] = '0;
+        else enabled = 1;
+      end
+      for (int b = 0; b < BEAT_W; b++) if ($isunknown(word[b])) word[b] = 1'b0;
+      x.word[k] = word;
+      x.written[k] = enabled;
+      x.beats_taken++;
+
+      p = ring_pos(x.seq);
+      if (x.raw_state != REC_NO) begin
+        ring_word[p][k] = word;
+        ring_map[p][k]  = enabled;
+        ring_care[p][k] = (x.raw_state == REC_YES);
+        ring_seq[p][k]  = x.seq;
+      end
+
+      // Last beat: recorded, position and freeze status
+      if (x.beats_taken == BEATS) begin
+        if (x.raw_state == REC_YES)
+          st_raw_pos.set(cycle + FROZEN_DONE - LAST_BEAT, {4'd0, 12'(x.number), 8'd0, 8'(p)});
+        else if (x.raw_state == REC_UNKNOWN) st_raw_pos.set(cycle + FROZEN_DONE - LAST_BEAT, 0, 0);
+        if (raw_stopping && x.seq == raw_stop_seq) begin
+          raw_stopping = 0;
+          raw_frozen   = 1;
+          st_raw_frozen.set(x.t0 + FROZEN_DONE + READ_EARLY, 1);
+          if (trace) $display("RAW TRACE: raw frozen from cycle %0d", x.t0 + FROZEN_DONE);
+        end
+      end
+    endfunction
+
+    function int unsigned ring_pos(longint number_seq);
+      return int'((number_seq - seq_base) % HIST_XINGS);
+    endfunction
+
+    function int unsigned spy_pos(longint number_seq);
+      return int'((number_seq - seq_base) % SPY_XINGS);
+    endfunction
+
+    // Spy words of one crossing, once its last energy is known
+    function void record_spy(longint unsigned t0, longint fir[NUM_CHANNELS][HALVES],
+                             bit enabled[NUM_CHANNELS], int unsigned scale[NUM_CHANNELS],
+                             logic [ENERGY_W-1:0] energy[NUM_CHANNELS],
+                             bit energy_care[NUM_CHANNELS]);
+      btp_raw_xing x;
+      if (!by_t0.exists(t0)) return;
+      x = by_t0[t0];
+      if (x.seq < seq_base) return;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (enabled[c]) begin
+          x.spy_even[c] = saturate_spy(fir[c][0] >>> scale[c]);
+          x.spy_odd[c] = saturate_spy(fir[c][1] >>> scale[c]);
+          x.spy_energy[c] = energy[c];
+          x.spy_care[c] = energy_care[c];
+        end else begin
+          x.spy_even[c] = '0;
+          x.spy_odd[c] = '0;
+          x.spy_energy[c] = '0;
+          x.spy_care[c] = 1;
+        end
+      end
+      x.spy_done = 1;
+      if (x.spy_state == REC_YES) begin
+        spy_ring[spy_pos(x.seq)] = x;
+        st_spy_pos.set(t0 + SPY_DONE, {4'd0, 12'(x.number), 9'd0, 7'(spy_pos(x.seq))});
+      end else if (x.spy_state == REC_UNKNOWN) begin
+        spy_ring[spy_pos(x.seq)] = x;
+        st_spy_pos.set(t0 + SPY_DONE, 0, 0);
+      end
+      if (spy_stopping && x.seq == spy_stop_seq) begin
+        spy_stopping = 0;
+        spy_frozen   = 1;
+        st_spy_frozen.set(t0 + SPY_DONE + READ_EARLY, 1);
+      end
+    endfunction
+
+    local function logic [SPY_W-1:0] saturate_spy(longint v);
+      longint top;
+      top = (longint'(1) << (SPY_W - 1)) - 1;
+      if (v > top) v = top;
+      if (v < -top - 1) v = -top - 1;
+      return SPY_W'(v);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Freeze and unfreeze
+    // -------------------------------------------------------------------------
+    // Crossing that a software command in access cycle `access` belongs to
+    local function longint command_seq(longint unsigned access);
+      // Before the first crossing, a command belongs to the crossing before it
+      if (current == null) return seq_base - 1;
+      return (current.t0 <= access) ? current.seq : current.seq - 1;
+    endfunction
+
+    local function void trigger_raw(longint number_seq);
+      if (raw_stopping || raw_frozen || raw_unfreezing || number_seq < seq_base - 1) return;
+      raw_stopping = 1;
+      raw_stop_seq = number_seq + 1;
+    endfunction
+
+    local function void trigger_spy(longint number_seq);
+      if (spy_stopping || spy_frozen || number_seq < seq_base - 1) return;
+      spy_stopping = 1;
+      spy_stop_seq = number_seq + 1;
+    endfunction
+
+    // A crossing whose spy words are all written after the request is
+    // recorded, and one written across the request may or may not be. The
+    // status clears somewhere in that span, so it is left open until the
+    // first certain crossing has been written.
+    local function void unfreeze_spy(longint unsigned access);
+      if (!spy_frozen) begin
+        if (spy_stopping) report("spy unfreeze before the freeze completed is not modelled");
+        return;
+      end
+      spy_frozen   = 0;
+      spy_resuming = 1;
+      st_spy_frozen.set(access + 1, 1, 0);
+      st_spy_pos.set(access + 1, st_spy_pos.latest(), 0);
+      foreach (by_seq[s]) begin
+        btp_raw_xing x;
+        x = by_seq[s];
+        if (x.seq < seq_base || x.spy_state != REC_NO || x.t0 >= access) continue;
+        if (x.t0 + SPY_DONE <= access) continue;
+        x.spy_state = REC_UNKNOWN;
+        if (x.spy_done) spy_ring[spy_pos(x.seq)] = x;
+      end
+      if (current != null && current.t0 == access) resume_spy(current);
+    endfunction
+
+    local function void resume_spy(btp_raw_xing x);
+      x.spy_state  = REC_YES;
+      spy_resuming = 0;
+      st_spy_frozen.set(x.t0 + SPY_DONE + READ_EARLY, 0);
+      if (trace) $display("RAW TRACE: spy resumes with crossing seq %0d", x.seq);
+    endfunction
+
+    // The hold ends when every event accepted before the request is copied.
+    // The model knows a copy is done when the event's header slot has been
+    // taken or 48 crossings have passed since its accept.
+    local function void unfreeze_raw(longint unsigned access);
+      btp_raw_clear_t clear;
+      if (!raw_frozen) begin
+        if (raw_stopping) report("raw unfreeze before the freeze completed is not modelled");
+        return;
+      end
+      if (raw_unfreezing) return;
+      raw_unfreezing = 1;
+      raw_unfreeze_request = access;
+      raw_unfreeze_exact = (copy_bound(access) <= access);
+      raw_unfreeze_boundary = (current != null && current.t0 == access) ? current.seq : seq + 1;
+      if (trace)
+        $display(
+            "RAW TRACE: cycle %0d: raw unfreeze requested, %s",
+            access,
+            raw_unfreeze_exact ? "no wait" : "held"
+        );
+
+      // The map may be cleared from the request on, and the clear cycle is
+      // closed when the unfreeze takes effect.
+      clear.boundary = raw_unfreeze_boundary;
+      clear.request = access;
+      clear.lo = access + 1;
+      clear.hi = NEVER;
+      clears.push_back(clear);
+      while (clears.size() > 16) void'(clears.pop_front());
+      foreach (ring_map[p, k]) if (ring_seq[p][k] < raw_unfreeze_boundary) ring_care[p][k] = 0;
+
+      if (current != null && current.t0 == access) resume_raw(current);
+    endfunction
+
+    local function longint unsigned copy_bound(longint unsigned request);
+      longint unsigned bound;
+      bound = 0;
+      foreach (events[i]) begin
+        btp_raw_event e;
+        longint unsigned done;
+        e = events[i];
+        if (e.accept_cycle >= request) continue;
+        if (e.state inside {EV_DROP, EV_RESYNC_DROP, EV_LOST}) continue;
+        done = e.accept_cycle + COPY_BOUND;
+        if (e.header_seen && e.header_frame - RELEASE_BEFORE < done)
+          done = e.header_frame - RELEASE_BEFORE;
+        if (done > bound) bound = done;
+      end
+      return bound;
+    endfunction
+
+    // Crossing x starts at or after the request. Without a wait it is the
+    // one the unfreeze takes effect with. With a wait, a crossing that starts
+    // before the wait has surely ended may or may not be recorded, and so may
+    // the status show either value from two cycles after its start.
+    local function void resume_raw(btp_raw_xing x);
+      if (!raw_unfreeze_exact && x.t0 <= copy_bound(raw_unfreeze_request)) begin
+        x.raw_state = REC_UNKNOWN;
+        st_raw_frozen.set(x.t0 + UNFREEZE_DONE + READ_EARLY, 1, 0);
+        return;
+      end
+      x.raw_state = REC_YES;
+      finish_unfreeze(x);
+    endfunction
+
+    local function void finish_unfreeze(btp_raw_xing x);
+      clears[$].hi = x.t0;
+      raw_unfreezing = 0;
+      raw_frozen = 0;
+      st_raw_frozen.set(x.t0 + UNFREEZE_DONE + READ_EARLY, 0);
+      if (trace)
+        $display(
+            "RAW TRACE: raw unfreeze takes effect with crossing seq %0d at cycle %0d", x.seq, x.t0
+        );
+      foreach (ring_map[p, k]) begin
+        if (ring_seq[p][k] < raw_unfreeze_boundary) begin
+          ring_map[p][k]  = 0;
+          ring_care[p][k] = 1;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Accepts, resync and drops
+    // -------------------------------------------------------------------------
+    local function void take_accept(longint unsigned cycle);
+      btp_raw_event e;
+      if (current == null || current.t0 != cycle) begin
+        report("accept outside a crossing start");
+        return;
+      end
+      e = new();
+      e.accept_cycle = cycle;
+      e.seq = current.seq;
+      e.first_seq = current.seq - longint'(lookback);
+      e.xing_number = current.number;
+      e.event_num = next_event_num;
+      e.lookback = lookback;
+      e.nsamples = nsamples;
+      e.state = EV_PENDING;
+      e.stopped_at_accept = raw_frozen || raw_unfreezing;
+      e.header_seen = 0;
+      e.last_seen = 0;
+      e.resynced = 0;
+      e.clear_epoch = clear_epoch;
+      events.push_back(e);
+      events_accepted++;
+      if (trace)
+        $display(
+            "RAW TRACE: cycle %0d: accept %0d, crossing %0d seq %0d, LB %0d N %0d",
+            cycle,
+            e.event_num,
+            e.xing_number,
+            e.seq,
+            e.lookback,
+            e.nsamples
+        );
+      next_event_num = (next_event_num + 1) % (1 << EVENT_NUM_W);
+      st_event_num.set(cycle, next_event_num);
+      if (freeze_raw_on_accept) trigger_raw(current.seq);
+      if (freeze_spy_on_accept) trigger_spy(current.seq);
+    endfunction
+
+    // Events whose header slot is not yet sent are dropped. The take of a
+    // header slot in the frames starting up to three cycles later may already
+    // have happened, so those frames decide.
+    local function void take_resync(longint unsigned cycle);
+      next_event_num = 0;
+      st_event_num.set(cycle, 0);
+      for (int i = stream_index; i < events.size(); i++) begin
+        if (events[i].header_seen) continue;
+        if (!(events[i].state inside {EV_PENDING, EV_KEEP, EV_MAYBE})) continue;
+        events[i].resynced = 1;
+        events[i].resync_cycle = cycle;
+        if (events[i].state == EV_KEEP) events[i].state = EV_RESYNC_MAYBE;
+        if (i < decide_from) decide_from = i;
+      end
+    endfunction
+
+    // An undecided accept whose header never came, although the stream was
+    // idle long after its copy bound, was dropped.
+    localparam int unsigned STALE_MARGIN = 20 * PHASES;
+
+    local function void resolve_stale(longint unsigned cycle);
+      longint unsigned idle_from;
+      btp_raw_event    e;
+      if (stream_index >= events.size()) return;
+      e = events[stream_index];
+      if (e.state != EV_MAYBE) return;
+      idle_from = e.accept_cycle + COPY_BOUND;
+      if (stream_index > 0) begin
+        btp_raw_event previous;
+        previous = events[stream_index-1];
+        if (previous.header_seen && !previous.last_seen && previous.state == EV_KEEP) return;
+        if (previous.last_seen && previous.last_frame + FRAME_BEATS > idle_from)
+          idle_from = previous.last_frame + FRAME_BEATS;
+      end
+      if (cycle < idle_from + STALE_MARGIN) return;
+      set_dropped(e);
+      stream_index++;
+    endfunction
+
+    // Out of the held count for every later decision
+    local function bit released(btp_raw_event e, longint unsigned cycle);
+      if (e.state inside {EV_DROP, EV_LOST, EV_RESYNC_DROP}) return 1;
+      return e.last_seen && e.last_frame + RELEASE_AFTER + 4 * DROP_DECIDE < cycle;
+    endfunction
+
+    // Held events at the cycle of an accept, certain and possible
+    local function void held_at(longint unsigned at, btp_raw_event upto, output int unsigned low,
+                                output int unsigned high);
+      low  = 0;
+      high = 0;
+      for (int i = live_from; i < events.size(); i++) begin
+        btp_raw_event e;
+        bit possible;
+        bit certain;
+        e = events[i];
+        if (e == upto) break;
+        if (e.state inside {EV_DROP, EV_LOST, EV_RESYNC_DROP}) continue;
+        possible = 1;
+        certain  = (e.state == EV_KEEP);
+        if (e.last_seen) begin
+          if (e.last_frame + RELEASE_AFTER < at) possible = 0;
+          if (e.last_frame - RELEASE_BEFORE <= at) certain = 0;
+        end
+        if (e.state == EV_RESYNC_MAYBE) begin
+          certain = 0;
+          if (e.resync_cycle + RELEASE_BEFORE < at && !e.header_seen) possible = 0;
+        end
+        if (possible) high++;
+        if (possible && certain) low++;
+      end
+    endfunction
+
+    // Only the accepts from decide_from on can still change state here
+    function void decide_drops(longint unsigned cycle);
+      resolve_stale(cycle);
+      while (live_from < events.size() && released(events[live_from], cycle)) live_from++;
+      while (decide_from < events.size() &&
+             !(events[decide_from].state inside {EV_PENDING, EV_RESYNC_MAYBE}))
+      decide_from++;
+      for (int i = decide_from; i < events.size(); i++) begin
+        btp_raw_event e;
+        int unsigned  low;
+        int unsigned  high;
+        e = events[i];
+        if (e.state == EV_PENDING && e.accept_cycle + DROP_DECIDE > cycle) break;
+        if (e.state == EV_RESYNC_MAYBE && !e.header_seen &&
+            cycle > e.resync_cycle + RELEASE_BEFORE + DROP_DECIDE)
+          e.state = EV_RESYNC_DROP;
+        if (e.state != EV_PENDING || e.accept_cycle + DROP_DECIDE > cycle) continue;
+        held_at(e.accept_cycle, e, low, high);
+        if (trace)
+          $display(
+              "RAW TRACE: accept %0d at %0d: held %0d to %0d",
+              e.event_num,
+              e.accept_cycle,
+              low,
+              high
+          );
+        if (low >= EVENTS) set_dropped(e);
+        else if (high < EVENTS) e.state = e.resynced ? EV_RESYNC_MAYBE : EV_KEEP;
+        else begin
+          e.state = EV_MAYBE;
+          events_maybe++;
+          overflow_high++;
+        end
+      end
+    endfunction
+
+    local function void set_dropped(btp_raw_event e);
+      if (e.state == EV_MAYBE) events_maybe--;
+      else if (e.clear_epoch == clear_epoch) overflow_high++;
+      e.state = EV_DROP;
+      events_dropped++;
+      if (e.clear_epoch == clear_epoch) begin
+        overflow_low++;
+        overflow_at.push_back(e.accept_cycle);
+      end
+    endfunction
+
+    local function void set_kept(btp_raw_event e);
+      if (e.state == EV_MAYBE) begin
+        events_maybe--;
+        if (e.clear_epoch == clear_epoch && overflow_high > overflow_low) overflow_high--;
+      end
+      e.state = EV_KEEP;
+    endfunction
+
+    // Expected header OVERFLOW bit of the frame starting at `start`, after the
+    // frame starting at `previous`: 0, 1 or unknown
+    function expect_e overflow_flag(longint unsigned previous, longint unsigned start);
+      expect_e flag;
+      flag = EXPECT_0;
+      decide_drops(now);
+      for (int i = events.size() - 1; i >= 0; i--) begin
+        longint unsigned due;
+        due = events[i].accept_cycle + OVERFLOW_LEAD;
+        if (due <= previous) break;
+        if (due > start) continue;
+        if (events[i].state == EV_DROP) return EXPECT_1;
+        if (events[i].state inside {EV_MAYBE, EV_PENDING}) flag = EXPECT_ANY;
+      end
+      return flag;
+    endfunction
+
+    // Expected header FROZEN bit, from STATUS.RAW_FROZEN at frame_start - 3
+    function expect_e frozen_flag(longint unsigned start);
+      longint v;
+      if (!st_raw_frozen.steady(start - FRAMER_LEAD, start - FRAMER_LEAD, v)) return EXPECT_ANY;
+      return (v != 0) ? EXPECT_1 : EXPECT_0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Event stream
+    // -------------------------------------------------------------------------
+    // Finds the accept of a header slot in stream order, settling the accepts
+    // skipped on the way. Returns null when no accept fits.
+    function btp_raw_event match_header(longint unsigned frame, logic [RAW_SLOT_W-1:0] slot,
+                                        output string message);
+      int unsigned number;
+      int found;
+      message = "";
+      decide_drops(now);
+      number = slot[HS_TOP-HS_XING_W-:HS_EVENT_W];
+      found  = -1;
+      for (int i = stream_index; i < events.size(); i++) begin
+        if (events[i].state inside {EV_DROP, EV_RESYNC_DROP, EV_LOST}) continue;
+        if (events[i].resynced && frame > events[i].resync_cycle + RELEASE_BEFORE) continue;
+        if (events[i].event_num == number) begin
+          found = i;
+          break;
+        end
+      end
+      if (found < 0) begin
+        message = $sformatf("header slot with event number %0d matches no waiting accept", number);
+        return null;
+      end
+      for (int i = stream_index; i < found; i++) begin
+        btp_raw_event e;
+        e = events[i];
+        case (e.state)
+          EV_MAYBE, EV_PENDING: set_dropped(e);
+          EV_RESYNC_MAYBE: e.state = EV_RESYNC_DROP;
+          EV_KEEP: begin
+            message = {
+              message,
+              $sformatf(" event %0d (accept at %0d) was never sent;", e.event_num, e.accept_cycle)
+            };
+            e.state = EV_LOST;
+          end
+          default: ;
+        endcase
+      end
+      stream_index = found + 1;
+      if (events[found].state inside {EV_MAYBE, EV_PENDING, EV_RESYNC_MAYBE})
+        set_kept(events[found]);
+      events[found].header_seen  = 1;
+      events[found].header_frame = frame;
+      events_received++;
+      return events[found];
+    endfunction
+
+    function void note_last(btp_raw_event e, longint unsigned frame);
+      if (trace) $display("RAW TRACE: event %0d last slot in frame %0d", e.event_num, frame);
+      e.last_seen  = 1;
+      e.last_frame = frame;
+    endfunction
+
+    // A cut frame loses the event in transmission with it
+    function void note_lost(btp_raw_event e);
+      if (e != null) e.state = EV_LOST;
+    endfunction
+
+    // Word of beat `k` of crossing `number_seq` as copied for event `e`
+    local function void copied_word(btp_raw_event e, longint number_seq, int unsigned k,
+                                    output logic [BEAT_W-1:0] word, output bit word_care,
+                                    output bit recorded, output bit recorded_care);
+      btp_raw_xing x;
+      longint unsigned copy_hi;
+      word = '0;
+      word_care = 1;
+      recorded = 0;
+      recorded_care = 1;
+      if (number_seq < seq_base || !by_seq.exists(number_seq)) return;
+      x = by_seq[number_seq];
+      copy_hi = e.header_frame - RELEASE_BEFORE;
+      if (e.accept_cycle + COPY_BOUND < copy_hi) copy_hi = e.accept_cycle + COPY_BOUND;
+      if (x.raw_state == REC_NO) return;
+      if (x.raw_state == REC_UNKNOWN || x.beats_taken < BEATS) begin
+        word_care = 0;
+        recorded_care = 0;
+        return;
+      end
+
+      // A copy that did not wait on a stopped history may come before the write
+      if (e.stopped_at_accept && x.t0 + FROZEN_DONE > e.accept_cycle) begin
+        word_care = 0;
+        recorded_care = 0;
+        return;
+      end
+
+      // Map clears after the crossing was recorded
+      foreach (clears[i]) begin
+        if (clears[i].boundary <= number_seq) continue;
+        if (e.accept_cycle < clears[i].request) break;
+        if (copy_hi < clears[i].lo) break;
+        if (e.accept_cycle > clears[i].hi) return;
+        word_care = 0;
+        recorded_care = 0;
+        return;
+      end
+      recorded = 1;
+      word = x.written[k] ? x.word[k] : '0;
+    endfunction
+
+    function btp_raw_slot_t expected_header(btp_raw_event e);
+      btp_raw_slot_t s;
+      logic [BEAT_W-1:0] word;
+      bit word_care;
+      bit recorded;
+      bit recorded_care;
+      bit incomplete;
+      bit incomplete_care;
+      incomplete = 0;
+      incomplete_care = 1;
+      for (int x = 0; x < ((e.nsamples > SAMPLES_PER_CH) ? 2 : 1); x++) begin
+        copied_word(e, e.first_seq + x, 0, word, word_care, recorded, recorded_care);
+        if (!recorded_care) incomplete_care = 0;
+        else if (!recorded) incomplete = 1;
+      end
+      s.data = '0;
+      s.care = '1;
+      s.data[HS_TOP-:HS_FIELDS_W] = {
+        12'(e.xing_number), 16'(e.event_num), 8'(e.lookback), 4'(e.nsamples), incomplete
+      };
+      s.care[HS_TOP-HS_FIELDS_W+1] = incomplete_care;
+      return s;
+    endfunction
+
+    function void expected_data(btp_raw_event e, ref btp_raw_slot_t slots[$]);
+      logic [ADC_W-1:0] sample[$];
+      bit sample_care[$];
+      slots.delete();
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        for (int n = 0; n < e.nsamples; n++) begin
+          logic [BEAT_W-1:0] word;
+          bit word_care;
+          bit recorded;
+          bit recorded_care;
+          int unsigned k;
+          int unsigned i;
+          k = c / CH_PER_BEAT;
+          i = c % CH_PER_BEAT;
+          copied_word(e, e.first_seq + n / SAMPLES_PER_CH, k, word, word_care, recorded,
+                      recorded_care);
+          sample.push_back(word[CH_BEAT_W*i+ADC_W*(n%SAMPLES_PER_CH)+:ADC_W]);
+          sample_care.push_back(word_care);
+        end
+      end
+      for (int j = 0; j < e.data_slots(); j++) begin
+        btp_raw_slot_t s;
+        s.data = '0;
+        s.care = '1;
+        for (int m = 0; m < SLOT_SAMPLES; m++) begin
+          int unsigned index;
+          index = j * SLOT_SAMPLES + m;
+          if (index >= sample.size()) break;
+          s.data[HS_TOP-ADC_W*m-:ADC_W] = sample[index];
+          s.care[HS_TOP-ADC_W*m-:ADC_W] = {ADC_W{sample_care[index]}};
+        end
+        slots.push_back(s);
+      end
+    endfunction
+
+    // Accepts that should have been sent by now and were not
+    function int unsigned unsent(longint unsigned cycle, longint unsigned margin);
+      int unsigned count;
+      decide_drops(cycle);
+      count = 0;
+      foreach (events[i]) begin
+        if (events[i].state == EV_KEEP && !events[i].header_seen &&
+            events[i].accept_cycle + margin < cycle) begin
+          count++;
+          if (count <= 5)
+            report($sformatf(
+                   "event %0d accepted at %0d was not sent",
+                   events[i].event_num,
+                   events[i].accept_cycle
+                   ));
+        end
+      end
+      return count;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // APB
+    // -------------------------------------------------------------------------
+    function bit is_raw_address(logic [19:0] addr);
+      if (addr inside {A_OVERFLOW_COUNT, A_READOUT_CFG, A_FREEZE_CFG, A_FREEZE_CMD, A_EVENT_NUM,
+                       A_RAW_POS, A_SPY_POS})
+        return 1;
+      return addr >= A_RAW_MEM;
+    endfunction
+
+    local function void observe_transfer(longint unsigned cycle, btp_port_sample_t in);
+      logic [19:0] addr;
+      logic [31:0] expected;
+      logic [31:0] care;
+      expect_e expected_error;
+      longint unsigned first;
+      bit check_range;
+      longint unsigned low;
+      longint unsigned high;
+
+      addr  = in.apb_addr;
+      first = apb_open ? apb_setup_cycle + 1 : cycle;
+
+      // STATUS bits of the raw path
+      if (addr == A_STATUS) begin
+        if (!in.apb_write) begin
+          check_status_bit(cycle, in.apb_rdata[ST_RAW_FROZEN], st_raw_frozen, 0, "RAW_FROZEN");
+          check_status_bit(cycle, in.apb_rdata[ST_SPY_FROZEN], st_spy_frozen, 0, "SPY_FROZEN");
+          check_overflow_bit(cycle, in.apb_rdata[ST_OVERFLOW]);
+        end else if (in.apb_wdata[ST_OVERFLOW] && !in.apb_slverr) begin
+          overflow_clear_cycle = cycle + 1;
+        end
+        return;
+      end
+      if (!is_raw_address(addr) || addr[1:0] != 2'b00) return;
+      apb_checked++;
+
+      expected = '0;
+      care = '1;
+      expected_error = EXPECT_0;
+      check_range = 0;
+      low = 0;
+      high = 0;
+      if (addr < A_RAW_MEM && cycle != first)
+        report($sformatf("register access at %h took %0d cycles", addr, cycle - first + 1));
+
+      case (addr)
+        A_READOUT_CFG: begin
+          expected = {20'd0, 4'(nsamples), 8'(lookback)};
+          if (in.apb_write) begin
+            logic [7:0] lb;
+            logic [3:0] n;
+            lb = in.apb_wdata[7:0];
+            n  = in.apb_wdata[11:8];
+            if (lb > LOOKBACK_MAX || n < NSAMPLES_MIN || n > NSAMPLES_MAX)
+              expected_error = EXPECT_1;
+            else begin
+              lookback = lb;
+              nsamples = n;
+            end
+          end
+        end
+        A_FREEZE_CFG: begin
+          expected = {30'd0, freeze_spy_on_accept, freeze_raw_on_accept};
+          if (in.apb_write) begin
+            freeze_raw_on_accept = in.apb_wdata[0];
+            freeze_spy_on_accept = in.apb_wdata[1];
+          end
+        end
+        A_FREEZE_CMD: begin
+          if (in.apb_write) begin
+            longint target;
+            target = command_seq(cycle);
+            if (trace)
+              $display(
+                  "RAW TRACE: cycle %0d: FREEZE_CMD %h, crossing seq %0d",
+                  cycle,
+                  in.apb_wdata,
+                  target
+              );
+            if (in.apb_wdata[0]) trigger_raw(target);
+            if (in.apb_wdata[1]) trigger_spy(target);
+            if (in.apb_wdata[2]) unfreeze_raw(cycle);
+            if (in.apb_wdata[3]) unfreeze_spy(cycle);
+          end
+        end
+        A_EVENT_NUM: begin
+          expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
+          if (!in.apb_write && !st_event_num.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
+            report($sformatf("EVENT_NUM read %0d, expected %0d", in.apb_rdata, st_event_num.latest()
+                   ));
+          care = '0;
+        end
+        A_OVERFLOW_COUNT: begin
+          check_range = 1;
+          decide_drops(cycle);
+          settle_overflow(cycle);
+          low  = overflow_low - overflow_at.size();
+          high = overflow_high;
+          foreach (events[i]) begin
+            if (events[i].state == EV_PENDING && events[i].clear_epoch == clear_epoch &&
+                events[i].accept_cycle <= cycle)
+              high++;
+          end
+          if (in.apb_write) begin
+            overflow_low  = 0;
+            overflow_high = 0;
+            overflow_at.delete();
+            clear_epoch++;
+          end
+        end
+        A_RAW_POS: begin
+          expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
+          if (!in.apb_write && !st_raw_pos.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
+            report($sformatf("RAW_POS read %h, expected %h", in.apb_rdata, st_raw_pos.latest()));
+          care = '0;
+        end
+        A_SPY_POS: begin
+          expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
+          if (!in.apb_write && !st_spy_pos.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
+            report($sformatf("SPY_POS read %h, expected %h", in.apb_rdata, st_spy_pos.latest()));
+          care = '0;
+        end
+        default: begin
+          if (in.apb_write) return;
+          if (cycle > first + HIST_ACCESS_MAX)
+            report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
+          if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
+          else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
+          else expected_error = EXPECT_1;
+        end
+      endcase
+
+      if (expect_fails(expected_error, in.apb_slverr))
+        report($sformatf(
+               "APB %s %h: pslverr %b, expected %b",
+               in.apb_write ? "write" : "read",
+               addr,
+               in.apb_slverr,
+               expected_error == EXPECT_1
+               ));
+      if (in.apb_write || expected_error != EXPECT_0) return;
+      if (check_range) begin
+        if ($isunknown(in.apb_rdata) || in.apb_rdata < low || in.apb_rdata > high)
+          report($sformatf("OVERFLOW_COUNT read %0d, expected %0d to %0d", in.apb_rdata, low, high
+                 ));
+      end else if (((in.apb_rdata ^ expected) & care) !== '0) begin
+        report($sformatf("APB read %h: %h, expected %h, care %h", addr, in.apb_rdata, expected, care
+               ));
+      end
+    endfunction
+
+    local function void settle_overflow(longint unsigned cycle);
+      while (overflow_at.size() > 0 && overflow_at[0] + 1 + RAW_SLACK <= cycle)
+      void'(overflow_at.pop_front());
+    endfunction
+
+    // A drop is known 14 cycles after its accept, so the flag is left open
+    // while a recent accept is undecided.
+    local function void check_overflow_bit(longint unsigned cycle, logic seen);
+      expect_e expected;
+      expected = EXPECT_0;
+      decide_drops(cycle);
+      for (int i = events.size() - 1; i >= 0; i--) begin
+        btp_raw_event e;
+        e = events[i];
+        if (e.accept_cycle + 1 < overflow_clear_cycle) break;
+        if (e.accept_cycle > cycle) continue;
+        if (e.state == EV_DROP && e.accept_cycle + 1 + RAW_SLACK <= cycle) begin
+          expected = EXPECT_1;
+          break;
+        end
+        if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING}) expected = EXPECT_ANY;
+      end
+      if (overflow_clear_cycle + RAW_SLACK > cycle && overflow_clear_cycle > 1 + RAW_SLACK &&
+          expected == EXPECT_0)
+        expected = EXPECT_ANY;
+      if (expect_fails(expected, seen))
+        report($sformatf("STATUS.OVERFLOW read %b, expected %0d", seen, expected == EXPECT_1));
+    endfunction
+
+    local function void check_status_bit(longint unsigned cycle, logic seen, btp_raw_timeline line,
+                                         int unsigned slack, string name);
+      if (!line.allows(cycle - slack, cycle, longint'(seen)))
+        report($sformatf("STATUS.%s read %b, expected %0d", name, seen, line.latest()));
+    endfunction
+
+    // Raw history window: word w of beat k at ring position p
+    local function void hist_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
+                                  output logic [31:0] expected, output logic [31:0] care,
+                                  output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned k;
+      int unsigned w;
+      longint frozen;
+      offset = addr - A_RAW_MEM;
+      p = offset / (8 * 'h40);
+      k = (offset / 'h40) % 8;
+      w = (offset % 'h40) / 4;
+      expected = '0;
+      care = '1;
+      if (k >= BEATS || w >= RAW_WORDS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      if (!st_raw_frozen.steady(first, cycle, frozen)) begin
+        expected_error = EXPECT_ANY;
+        care = '0;
+        return;
+      end
+      expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
+      if (frozen == 0) return;
+      hist_reads_checked++;
+      expected = ring_map[p][k] ? ring_word[p][k][32*w+:32] : '0;
+      if (!ring_care[p][k]) care = '0;
+    endfunction
+
+    // Spy history window: h = 0 scaled outputs, h = 1 energy
+    local function void spy_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
+                                 output logic [31:0] expected, output logic [31:0] care,
+                                 output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned c;
+      int unsigned h;
+      longint frozen;
+      btp_raw_xing x;
+      offset = addr - A_SPY_MEM;
+      p = offset / (8 * 64);
+      c = (offset / 8) % 64;
+      h = (offset % 8) / 4;
+      expected = '0;
+      care = '1;
+      if (c >= NUM_CHANNELS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      if (!st_spy_frozen.steady(first, cycle, frozen)) begin
+        expected_error = EXPECT_ANY;
+        care = '0;
+        return;
+      end
+      expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
+      if (frozen == 0) return;
+      x = spy_ring[p];
+      if (x == null || !x.spy_done || x.spy_state != REC_YES) begin
+        care = '0;
+        return;
+      end
+      spy_reads_checked++;
+      if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
+      else expected = {24'd0, x.spy_energy[c]};
+      if (!x.spy_care[c]) care = '0;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Queries for tests
+    // -------------------------------------------------------------------------
+    function bit raw_is_frozen();
+      return raw_frozen;
+    endfunction
+
+    function bit spy_is_frozen();
+      return spy_frozen;
+    endfunction
+
+    function bit raw_unfreeze_held();
+      return raw_unfreezing;
+    endfunction
+
+    // Predicted raw history word over APB, for tests that read back
+    function bit ring_word_known(int unsigned p, int unsigned k, output logic [BEAT_W-1:0] word);
+      word = ring_map[p][k] ? ring_word[p][k] : '0;
+      return ring_care[p][k];
+    endfunction
+
+    function longint unsigned accepts_held();
+      int unsigned low;
+      int unsigned high;
+      held_at(now, null, low, high);
+      return high;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,140 @@
+#!/usr/bin/env python3
+# =============================================================================
+# btp_run_tests.py : run the simulation tests of both builds
+# =============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+
+KNOWN_FAILURES = "dv/tests/known_failures.txt"
+WALL_LIMIT_S = 900
+UNIT_TESTS = {
+    "fir_unit": "fir_obj/Vbtp_fir_tb",
+    "readout_unit": "readout_obj/Vbtp_readout_tb",
+}
+
+
+def load_known_failures(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                raise SystemExit(f"{path}: a known failure needs build, test and reason: {line}")
+            known[(fields[0], fields[1])] = fields[2]
+    return known
+
+
+def list_tests(binary):
+    result = subprocess.run([binary, "+list_tests"], capture_output=True, text=True,
+                            timeout=120, check=False)
+    names = re.findall(r"^TEST_NAME (\S+)$", result.stdout, re.MULTILINE)
+    if result.returncode != 0 or not names:
+        raise SystemExit(f"{binary} +list_tests gave no test names (exit {result.returncode})")
+    return names
+
+
+def run_one(job):
+    build, name, command, log_path, pass_pattern = job
+    try:
+        result = subprocess.run(command, capture_output=True, text=True,
+                                timeout=WALL_LIMIT_S, check=False)
+        output = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        output += f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n"
+        code = -1
+    with open(log_path, "w", encoding="utf-8") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.write(output)
+    passed = code == 0 and re.search(pass_pattern, output, re.MULTILINE) is not None
+    return build, name, passed, output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--builds", nargs="+", required=True)
+    parser.add_argument("--build-dir", required=True)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*", default=[])
+    parser.add_argument("--strict", action="store_true",
+                        help="count known failures as failures (mutant runs)")
+    args = parser.parse_args()
+
+    known = {} if args.strict else load_known_failures(KNOWN_FAILURES)
+    jobs = []
+
+    # Job list
+    for build in args.builds:
+        build_dir = os.path.join(args.build_dir, build)
+        vectors = os.path.join(build_dir, "vectors")
+        logs = os.path.join(build_dir, "logs")
+        os.makedirs(logs, exist_ok=True)
+        tb = os.path.join(build_dir, "obj", "Vbtp_tb")
+        wanted_top = not args.only or any(name not in UNIT_TESTS for name in args.only)
+        top_names = list_tests(tb) if wanted_top else []
+        for name in top_names:
+            if args.only and name not in args.only:
+                continue
+            command = [tb, f"+test={name}", f"+seed={args.seed}", f"+vectors={vectors}",
+                       "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+            jobs.append((build, name, command, os.path.join(logs, f"{name}.log"),
+                         rf"^TEST PASSED {re.escape(name)}\b"))
+        for name, binary in UNIT_TESTS.items():
+            if args.only and name not in args.only:
+                continue
+            command = [os.path.join(build_dir, binary), f"+vectors={vectors}",
+                       f"+seed={args.seed}", "+verilator+rand+reset+2",
+                       f"+verilator+seed+{args.seed}"]
+            jobs.append((build, name, command, os.path.join(logs, f"{name}.log"),
+                         rf"^TEST PASSED {name}\b"))
+
+    # Run
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for build, name, passed, output in pool.map(run_one, jobs):
+            results.append((build, name, passed, output))
+            state = "PASS" if passed else "FAIL"
+            if not passed and (build, name) in known:
+                state = "KNOWN"
+            print(f"{state:5} {build:5} {name}", flush=True)
+
+    # Measured figures
+    print()
+    for build, name, passed, output in results:
+        for line in output.splitlines():
+            if line.startswith(("STATS ", "LATENCY ", "ACCURACY ", "MAXDIFF ")):
+                print(f"{build:5} {name:12} {line}")
+
+    # Summary
+    failed = [(b, n) for b, n, p, _ in results if not p and (b, n) not in known]
+    known_failed = [(b, n) for b, n, p, _ in results if not p and (b, n) in known]
+    fixed = [(b, n) for b, n, p, _ in results if p and (b, n) in known]
+    passed = sum(1 for _, _, p, _ in results if p)
+    print()
+    for build, name in known_failed:
+        print(f"known failure: {build} {name}: {known[(build, name)]}")
+    for build, name in fixed:
+        print(f"listed as a known failure but passed: {build} {name}")
+    for build, name in failed:
+        print(f"failed: {build} {name} (log in {args.build_dir}/{build}/logs/{name}.log)")
+    print(f"tests: {passed} passed, {len(failed)} failed")
+    if known_failed:
+        print(f"known failures, not counted as failed: {len(known_failed)}")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

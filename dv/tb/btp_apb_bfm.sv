@@ -1,0 +1,200 @@
+// =============================================================================
+// btp_apb_bfm.sv : APB3 master with blocking transfer tasks
+// =============================================================================
+
+module btp_apb_bfm
+  import btp_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   presetn,
+    input  longint unsigned        cycle,
+    output logic                   psel,
+    output logic                   penable,
+    output logic                   pwrite,
+    output logic            [19:0] paddr,
+    output logic            [31:0] pwdata,
+    input  logic            [31:0] prdata,
+    input  logic                   pready,
+    input  logic                   pslverr
+);
+
+  // ---------------------------------------------------------------------------
+  // Public state
+  // ---------------------------------------------------------------------------
+  longint unsigned last_access_cycle = 0;
+  longint unsigned transfers = 0;
+  longint unsigned restarts = 0;
+  int unsigned     errors = 0;
+  int unsigned     hang_limit = 1000;
+
+  // ---------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit              write;
+    logic [19:0]     addr;
+    logic [31:0]     wdata;
+    longint unsigned ticket;
+  } request_t;
+
+  typedef enum {
+    IDLE,
+    SETUP,
+    ACCESS,
+    LOST
+  } state_e;
+
+  localparam logic [19:0] LUT_BASE = 20'h40000;
+  localparam logic [19:0] LUT_SPAN = 20'h01000;
+
+  request_t               queue            [$];
+  request_t               current;
+  state_e                 state = IDLE;
+  longint unsigned        next_ticket = 0;
+  longint unsigned        done_tickets = 0;
+  longint unsigned        first_access = 0;
+  logic            [31:0] result_data      [longint unsigned];
+  bit                     result_slverr    [longint unsigned];
+
+  // ---------------------------------------------------------------------------
+  // Completion time rules
+  // ---------------------------------------------------------------------------
+  function automatic void check_wait(request_t request, longint unsigned waited);
+    bit lut;
+    lut = 32'(request.addr) >= 32'(LUT_BASE) &&
+        32'(request.addr) < 32'(LUT_BASE) + 32'(LUT_SPAN) * NUM_CHANNELS;
+    if (request.addr < LUT_BASE && waited != 0) begin
+      errors++;
+      $display(
+          "ERROR apb: register access 0x%05h completed %0d cycles after its first access cycle",
+          request.addr, waited);
+    end
+    if (lut && waited > longint'(LUT_ACCESS_MAX)) begin
+      errors++;
+      $display("ERROR apb: LUT access 0x%05h completed %0d cycles after its first access cycle",
+               request.addr, waited);
+    end
+  endfunction
+
+  function automatic void finish(logic [31:0] data, bit slverr);
+    result_data[current.ticket]   = data;
+    result_slverr[current.ticket] = slverr;
+    done_tickets++;
+    transfers++;
+    state = IDLE;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bus driver: drive after the rising edge, sample at the falling edge
+  // ---------------------------------------------------------------------------
+  initial begin
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = '0;
+    pwdata  = '0;
+    forever begin
+      @(posedge clk);
+      case (state)
+        SETUP: begin
+          penable <= 1'b1;
+          first_access = cycle;
+          state        = ACCESS;
+        end
+        ACCESS: ;
+        LOST: begin
+          psel    <= 1'b0;
+          penable <= 1'b0;
+        end
+        default: begin
+          if (queue.size() != 0) begin
+            current = queue.pop_front();
+            psel    <= 1'b1;
+            penable <= 1'b0;
+            pwrite  <= current.write;
+            paddr   <= current.addr;
+            pwdata  <= current.wdata;
+            state = SETUP;
+          end else begin
+            psel    <= 1'b0;
+            penable <= 1'b0;
+          end
+        end
+      endcase
+
+      @(negedge clk);
+      case (state)
+        SETUP:   if (!presetn) state = LOST;
+        ACCESS: begin
+          if (!presetn) begin
+            state = LOST;
+          end else if (pready) begin
+            last_access_cycle = cycle;
+            check_wait(current, cycle - first_access);
+            finish(prdata, pslverr);
+          end else if (cycle - first_access >= longint'(hang_limit)) begin
+            errors++;
+            $display("ERROR apb: no PREADY for 0x%05h after %0d cycles", current.addr, hang_limit);
+            finish('0, 1'b1);
+          end
+        end
+        LOST: begin
+          // A transfer cut by the APB reset is started again once it is released
+          if (presetn) begin
+            restarts++;
+            queue.push_front(current);
+            state = IDLE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transfer tasks, returning in the access cycle that completed
+  // ---------------------------------------------------------------------------
+  task automatic transfer(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, output bit slverr);
+    request_t request;
+    request.write  = write;
+    request.addr   = addr;
+    request.wdata  = wdata;
+    request.ticket = next_ticket;
+    next_ticket++;
+    queue.push_back(request);
+    wait (done_tickets > request.ticket);
+    rdata  = result_data[request.ticket];
+    slverr = result_slverr[request.ticket];
+    result_data.delete(request.ticket);
+    result_slverr.delete(request.ticket);
+  endtask
+
+  task automatic write(input logic [19:0] addr, input logic [31:0] data, output bit slverr);
+    logic [31:0] unused;
+    transfer(1'b1, addr, data, unused, slverr);
+  endtask
+
+  task automatic read(input logic [19:0] addr, output logic [31:0] data, output bit slverr);
+    transfer(1'b0, addr, '0, data, slverr);
+  endtask
+
+  task automatic write_ok(input logic [19:0] addr, input logic [31:0] data);
+    bit slverr;
+    write(addr, data, slverr);
+    if (slverr) begin
+      errors++;
+      $display("ERROR apb: write 0x%08h to 0x%05h completed with PSLVERR", data, addr);
+    end
+  endtask
+
+  task automatic read_ok(input logic [19:0] addr, output logic [31:0] data);
+    bit slverr;
+    read(addr, data, slverr);
+    if (slverr) begin
+      errors++;
+      $display("ERROR apb: read of 0x%05h completed with PSLVERR", addr);
+    end
+  endtask
+
+endmodule
