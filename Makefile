@@ -141,7 +141,7 @@ mutants:
 
 # Tests run against each unit's mutants, and the units and count of a new draw
 MUTANT_TESTS ?= ingress=masks+random+consecutive fir=fir_unit+consecutive+numpy \
-                peak=flat_top+numpy+masks+small_sat framer=lanes+consecutive+raw_lanes \
+                peak=flat_top+numpy+masks+small_sat framer=lanes+consecutive+raw_lanes+flags \
                 control=apb+errors+bcr+resync+tmr+bank_swap+resets \
                 history=raw_freeze+raw_masks+raw_basic readout=readout_unit+raw_basic+raw_queue
 DRAW_UNITS   ?= ingress fir peak framer control history readout

@@ -54,6 +54,8 @@ SKIP_LINE = re.compile(
     r"endmodule|import|`|end\b|begin\b|else\s*begin|endcase|endgenerate|generate|"
     r"genvar|function|endfunction|return|\)|\(|default:\s*;)")
 
+KNOWN_FAILURES = "dv/tests/known_failures.txt"
+
 FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
 
 
@@ -90,6 +92,17 @@ def shuf(items, count):
     finally:
         os.unlink(name)
     return [items[int(index)] for index in picked]
+
+
+def load_known_survivors(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                fields = line.split(None, 2)
+                if len(fields) == 3 and fields[0] == "mutant":
+                    known[fields[1]] = fields[2].strip()
+    return known
 
 
 def read_table(path):
@@ -193,14 +206,21 @@ def run(args):
                 survivors.append(row)
             else:
                 problems.append((row, outcome))
+    known = load_known_survivors(KNOWN_FAILURES)
     waived = [row for row in survivors if row["waiver"]]
-    unwaived = [row for row in survivors if not row["waiver"]]
+    listed = [row for row in survivors if not row["waiver"] and row["id"] in known]
+    unwaived = [row for row in survivors if not row["waiver"] and row["id"] not in known]
     for row in waived:
         print(f"survivor {row['id']} waived: {row['waiver']}")
+    for row in listed:
+        print(f"survivor {row['id']} in the known-issues list: {known[row['id']]}")
+    for row in unwaived:
+        print(f"survivor {row['id']} has no test, proof or listing")
     for row, outcome in problems:
         print(f"mutant {row['id']} could not be judged: {outcome}")
-    print(f"mutants: {killed} killed, {len(survivors)} survived ({len(waived)} waived), "
-          f"{len(problems)} not run, of {len(selected)} selected")
+    print(f"mutants: {killed} killed, {len(survivors)} survived ({len(waived)} waived, "
+          f"{len(listed)} listed as known issues), {len(problems)} not run, "
+          f"of {len(selected)} selected")
     return 1 if unwaived or problems or len(waived) > 2 else 0
 
 

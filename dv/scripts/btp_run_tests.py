@@ -28,6 +28,8 @@ def load_known_failures(path):
             if not line or line.startswith("#"):
                 continue
             fields = line.split(None, 2)
+            if fields[0] == "mutant":
+                continue
             if len(fields) < 3:
                 raise SystemExit(f"{path}: a known failure needs build, test and reason: {line}")
             known[(fields[0], fields[1])] = fields[2]

@@ -186,6 +186,7 @@ endfunction
 `include "btp_test_numpy.svh"
 `include "btp_test_pulses.svh"
 `include "btp_test_power.svh"
+`include "btp_test_flags.svh"
 `include "btp_test_raw_common.svh"
 `include "btp_test_raw_basic.svh"
 `include "btp_test_raw_freeze.svh"
@@ -215,6 +216,7 @@ string test_names[$] = '{
     "numpy",
     "pulses",
     "power",
+    "flags",
     "raw_basic",
     "raw_freeze",
     "raw_masks",
@@ -245,6 +247,7 @@ task automatic run_test(string name);
     "numpy":       test_numpy();
     "pulses":      test_pulses();
     "power":       test_power();
+    "flags":       test_flags();
     "raw_basic":   test_raw_basic();
     "raw_freeze":  test_raw_freeze();
     "raw_masks":   test_raw_masks();

@@ -73,14 +73,15 @@ The figures below were measured with the make target named in each row.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Latency, every frame of every test, both builds | constant, at most 66 cycles | 33 cycles | `make test` |
-| Energy against the double-precision NumPy model | within 1 LSB | FILL | `make test` (`numpy`) |
-| FIR outputs against SciPy `lfilter` | exact | FILL | `make test` (`fir_unit`) |
-| Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | FILL | `make test` (`pulses`) |
+| Energy against the double-precision NumPy model | within 1 LSB | all exact: 38,400 energies (large), 6,400 (small) | `make test` (`numpy`) |
+| FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
+| Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples | below 1 in 1,000 | FILL | `make test-raw-load` |
-| Setup slack at the slow corner before placement, large build, 440 MHz | not negative | FILL | `make synth` |
-| Hold slack at the fast corner | not negative | not run | |
-| Cells and macros, large build after synthesis | | FILL | `make synth` |
+| Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +387 ps (worst path: timer phase to readout slot data) | `make synth` |
+| Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
+| Cells and macros, large build after synthesis | | 540,333 cells and 151 fakeram macros (control 269,481, FIR 136,209, ingress 51,167, readout 28,053, peak 24,860, history 15,504, framer 14,895) | `make synth` |
 | Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
+| One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
 
 ## Known issues
 
@@ -91,3 +92,5 @@ The figures below were measured with the make target named in each row.
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No coverage or formal runs | Not yet set up. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
+| Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
+| Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
