@@ -25,9 +25,9 @@ package btp_raw_model_pkg;
   localparam int unsigned MAX_RAW_REPORTS = 30;
 
   // A slot leaves the readout when the framer takes it, three cycles before
-  // frame_start, and is on the lanes until the frame ends. The specification
-  // counts an event as held until its last slot is sent, without giving the
-  // cycle, so the release may fall anywhere in that span.
+  // frame_start, and is on the lanes until the frame ends. An event is held
+  // until its last slot is sent, and that cycle is left open, so the release
+  // may fall anywhere in that span.
   localparam int unsigned RELEASE_BEFORE = FRAMER_LEAD;
   localparam int unsigned RELEASE_AFTER = FRAME_BEATS - 1;
 

@@ -64,7 +64,8 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 | `make power` | Activity of the power test, then OpenSTA dynamic power on the netlist |
 
 The CI entry point is `.ci/run`. It installs the Python packages, builds the
-simulations and runs `make ci`.
+simulations and runs `make ci`, which took about 30 minutes on 8 cores, most
+of it the mutant builds.
 
 ## Measured results
 
@@ -76,7 +77,7 @@ The figures below were measured with the make target named in each row.
 | Energy against the double-precision NumPy model | within 1 LSB | all exact: 38,400 energies (large), 6,400 (small) | `make test` (`numpy`) |
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
-| Accepts dropped, mean spacing 60 crossings, 8 samples | below 1 in 1,000 | FILL | `make test-raw-load` |
+| Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +387 ps (worst path: timer phase to readout slot data) | `make synth` |
 | Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
 | Cells and macros, large build after synthesis | | 540,333 cells and 151 fakeram macros (control 269,481, FIR 136,209, ingress 51,167, readout 28,053, peak 24,860, history 15,504, framer 14,895) | `make synth` |
@@ -91,6 +92,7 @@ The figures below were measured with the make target named in each row.
 | Power ratio not measured | `make power` maps the RTL activity onto the synthesized netlist, and only the 675 port pins match, so it stops without a figure. A gate-level simulation of the netlist is needed. |
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No coverage or formal runs | Not yet set up. |
+| CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
