@@ -113,6 +113,7 @@ asserted alone. What each does is given in the following table.
    Status flags and counters          Cleared                               Unchanged
    Configuration registers            Unchanged                             Defaults (every channel masked)
    APB slave                          Works, core memories give PSLVERR     Accepts nothing, ``pready`` low
+   Playback                           Run ended, disarmed                   Unchanged (a run keeps its length)
    LUT and other memory contents      Unchanged                             Unchanged
    =================================  ====================================  ===================================
 
@@ -185,7 +186,7 @@ The effect of each accepted command is given in the following table.
                        the number it would have had without the BCR differs, ``STATUS.MISALIGNED``
                        is set and ``MISALIGN_COUNT`` increments.
    L1A                 ``L1A_COUNT`` increments and one event is allocated in the readout.
-   Test pulse          Playback starts at the next crossing if it is armed.
+   Test pulse          If playback is armed, a run starts with the next crossing (section Playback).
    Resync              A resync becomes pending (see Resync). The readout drops every event not yet
                        in transmission and clears the event number.
    ==================  ==========================================================================
@@ -569,6 +570,70 @@ loses or invents a slot. The readout does not advance while no frame is sent.
 A resync drops every event whose header slot has not been sent. The event in
 transmission finishes.
 
+Playback
+========
+
+Runs
+----
+
+The test memory holds 32 crossings of input beats, loaded over APB while
+playback is stopped. A playback run replaces the input beats of consecutive
+crossings by the beats of the test memory. ``PLAYBACK_CFG.XINGS`` gives the
+number of crossings of a run minus one (``P = XINGS + 1``, 1 to 32), and
+``PLAYBACK_CFG.LOOP`` makes the run repeat until it is stopped. Both fields are
+taken when a run starts, so a later write or a ``presetn`` does not change a
+run in progress.
+
+A run that starts with crossing ``s`` plays crossing ``s + i`` from test-memory
+crossing ``i`` (once) or ``i mod P`` (loop). A run without loop ends after
+crossing ``s + P - 1``. Every crossing of the timer counts, including the
+re-locking crossing after a resync.
+
+Beat ``k`` of a played crossing ``n`` is processed exactly as if ``adc_data``
+had held it with ``adc_valid`` high in cycle ``T(n) + k``. The ADC data of a
+played crossing is ignored. The timer still follows ``adc_strobe``, and input
+errors are still detected at the ports, so a missing ``adc_valid`` in a played
+crossing is counted but does not change the played beat. Masking, the raw
+history, events and the spy history treat played beats like ADC beats. The frame
+of a played crossing has ``PLAYBACK`` set in its header.
+
+Start and stop
+--------------
+
+A run starts in one of two ways.
+
+* A write of 1 to ``PLAYBACK_CMD.START`` with access cycle ``c`` starts a run
+  with the first crossing ``s`` for which ``c`` is at or before ``T(s) - 2``.
+  ``STATUS.PLAYBACK_ARMED`` is not changed.
+* A write of 1 to ``PLAYBACK_CMD.ARM`` sets ``STATUS.PLAYBACK_ARMED``. An
+  accepted test pulse in crossing ``t`` while armed starts a run with crossing
+  ``s = t + 1`` and clears ``STATUS.PLAYBACK_ARMED``. The pulse finds playback
+  armed when the access cycle of the ``ARM`` write is at or before ``T(t)``.
+
+A write of 1 to ``PLAYBACK_CMD.STOP`` with access cycle ``c`` clears
+``STATUS.PLAYBACK_ARMED`` and ends a run in progress, so that the first
+crossing ``e`` for which ``c`` is at or before ``T(e) - 2`` and every later
+crossing come from the ADC again. A write with ``STOP`` set ignores its other
+bits. While a run is in progress, ``START`` and test pulses have no effect and
+``ARM`` arms playback for a later test pulse.
+
+``STATUS.PLAYBACK`` is set from the cycle after the start (``c + 1`` for a
+``START`` write, ``T(t) + 2`` for a test pulse) up to and including cycle
+``T(e)``, where ``e`` is the first crossing after the run that is not played.
+``rst_n`` ends a run and disarms playback.
+
+Test memory
+-----------
+
+Word ``w`` (0 to 11) of beat ``k`` of test-memory crossing ``x`` (0 to 31) is
+at ``0x80000 + 0x40*(8x + k) + 4w`` and holds bits ``[32w +: 32]`` of the beat.
+In the small build only beats 0 and 1 exist. A test-memory access whose first
+access cycle sees ``STATUS.PLAYBACK`` set, or that comes while ``rst_n`` is low,
+completes with PSLVERR and changes nothing. Any other access has ``pready``
+high at most 4 cycles after its first access cycle, and a write is complete
+when ``pready`` rises. The test memory is not reset and holds undefined data
+until written.
+
 Registers
 =========
 
@@ -622,8 +687,8 @@ The global registers are listed in the following table.
    0x000CC   EVENT_NUM        RO      0             [15:0] number of the next accept
    0x000D0   RAW_POS          RO      0             [7:0] ring position, [27:16] crossing number of the last raw crossing recorded
    0x000D4   SPY_POS          RO      0             [6:0] ring position, [27:16] crossing number of the last spy crossing recorded
-   0x000E0   PLAYBACK_CFG     RW      0             [4:0] crossings minus 1, [8] loop
-   0x000E4   PLAYBACK_CMD     WO      0             [0] arm, [1] start, [2] stop
+   0x000E0   PLAYBACK_CFG     RW      0             [4:0] XINGS, crossings of a run minus 1, [8] LOOP
+   0x000E4   PLAYBACK_CMD     WO      0             [0] ARM, [1] START, [2] STOP
    ========  ===============  ======  ============  ==========================================
 
 The STATUS fields are listed in the following table. The counters and the W1C
@@ -644,7 +709,8 @@ flags are cleared by ``rst_n``.
    11     OVERFLOW            W1C     An accept was dropped
    16     RAW_FROZEN          RO      The raw history is frozen
    17     SPY_FROZEN          RO      The spy history is frozen
-   18     PLAYBACK            RO      Playback is running
+   18     PLAYBACK            RO      A playback run is in progress (section Playback)
+   19     PLAYBACK_ARMED      RO      A test pulse will start a playback run
    =====  ==================  ======  ==============================================
 
 Channel registers
@@ -680,7 +746,7 @@ reset.
    Memory               Address                                  Data
    ===================  =======================================  ==========================================
    Calibration LUT      ``0x40000 + 0x1000*c + 4e``              [7:0] entry ``e`` (0 to 1023) of channel ``c``
-   Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31)
+   Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31), see Playback
    Raw history          ``0xA0000 + 0x40*(8p + k) + 4w``         Word ``w`` of beat ``k`` at ring position ``p`` (0 to 255)
    Spy history          ``0xC0000 + 8*(64p + c) + 4h``           ``h`` = 0: [31:16] output 2n+1, [15:0] output 2n; ``h`` = 1: [7:0] energy
    ===================  =======================================  ==========================================
@@ -714,6 +780,8 @@ before the cycle given.
    BANK_SWAP                                   ``T(n) + 3``
    LANE_MODE, LANE_CONST                       ``frame_start - 4``
    ORBIT_LEN, BCR_OFFSET                       ``T(n) - 1``
+   PLAYBACK_CMD (START, STOP)                  ``T(n) - 2``
+   PLAYBACK_CFG                                Taken when a run starts
    ==========================================  ==================================
 
 Configuration protection
@@ -747,4 +815,8 @@ following table.
    W1C or RC clear and a new event in one cycle    The event wins (flag set, counter 1)
    Freeze trigger while frozen                     No effect
    Unfreeze while events wait to be copied         Unfreeze held until they are copied
+   START or test pulse during a playback run       No effect
+   STOP and START or ARM in one write              STOP wins, playback stopped and disarmed
+   ARM write and test pulse                        The pulse starts a run if the write's access cycle is at or before ``T(t)``
+   Test-memory access and the start of a run       The access completes before the first played beat is read
    ==============================================  ==================================================

@@ -162,6 +162,14 @@ package btp_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   // ---------------------------------------------------------------------------
+  // Playback
+  // ---------------------------------------------------------------------------
+  localparam int unsigned TEST_XINGS       = 32;
+  localparam int unsigned TEST_XING_W      = 5;
+  localparam int unsigned TEST_WORDS       = BEAT_W / APB_DATA_W;
+  localparam int unsigned TEST_MEM_ADDR_W  = TEST_XING_W + BEAT_IDX_W + WORD_IDX_W;
+
+  // ---------------------------------------------------------------------------
   // Schedule helpers
   // ---------------------------------------------------------------------------
   function automatic int unsigned job_engine(input int unsigned job);
