@@ -7,6 +7,7 @@ interface btp_cfg_if;
 
   // Channel fields
   logic [NUM_CHANNELS-1:0]                                mask;
+  logic [NUM_CHANNELS-1:0]                                mask_next;
   logic [NUM_CHANNELS-1:0][PEDESTAL_W-1:0]                pedestal;
   logic [NUM_CHANNELS-1:0]                                phase_sel;
   logic [NUM_CHANNELS-1:0][DELAY_W-1:0]                   delay;
@@ -19,6 +20,7 @@ interface btp_cfg_if;
 
   modport control(
     output mask,
+    output mask_next,
     output pedestal,
     output phase_sel,
     output delay,
@@ -30,6 +32,7 @@ interface btp_cfg_if;
 
   modport ingress(
     input mask,
+    input mask_next,
     input pedestal,
     input phase_sel,
     input delay

@@ -12,13 +12,19 @@ interface btp_timing_if;
   logic                bank;
   logic [XING_W-1:0]   xing_num;
 
+  // Lock and phase as they will read in the next cycle, for the port side
+  logic                next_locked;
+  logic [PHASE_W-1:0]  next_phase;
+
   modport control(
     output locked,
     output phase,
     output slot,
     output relock,
     output bank,
-    output xing_num
+    output xing_num,
+    output next_locked,
+    output next_phase
   );
 
   modport unit(
@@ -27,6 +33,8 @@ interface btp_timing_if;
     input slot,
     input relock,
     input bank,
-    input xing_num
+    input xing_num,
+    input next_locked,
+    input next_phase
   );
 endinterface
