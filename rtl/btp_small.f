@@ -17,6 +17,8 @@ rtl/lib/btp_regfile.sv
 rtl/lib/btp_sram_sp.sv
 rtl/lib/btp_tmr_copy.sv
 rtl/lib/btp_tmr_reg.sv
+rtl/ingress/btp_playback.sv
+rtl/ingress/btp_test_memory.sv
 rtl/ingress/btp_ingress.sv
 rtl/fir/btp_fir_window.sv
 rtl/fir/btp_fir_engine.sv
@@ -36,7 +38,8 @@ rtl/framer/btp_prbs31.sv
 rtl/framer/btp_energy_store.sv
 rtl/framer/btp_lane_tx.sv
 rtl/framer/btp_framer.sv
-rtl/control/btp_ctrl_hist_port.sv
+rtl/control/btp_ctrl_mem_port.sv
+rtl/control/btp_ctrl_windows.sv
 rtl/control/btp_ctrl_lut_port.sv
 rtl/control/btp_ctrl_apb.sv
 rtl/control/btp_ctrl_regs.sv

@@ -10,7 +10,9 @@ module btp_ingress (
           btp_timing_if.unit                         timing,
           btp_cfg_if.ingress                         cfg,
           btp_sample_if.source                       samples,
-          btp_raw_if.source                          raw
+          btp_raw_if.source                          raw,
+          btp_play_if.ingress                        play,
+          btp_mem_if.slave                           test_access
 );
   import btp_pkg::*;
 
@@ -37,21 +39,91 @@ module btp_ingress (
   end
 
   // ---------------------------------------------------------------------------
-  // Input register
+  // Port side (x = k)
   // ---------------------------------------------------------------------------
-  logic              input_clk;
-  logic [BEAT_W-1:0] input_data_q;
-  logic              input_valid_q;
+  // The input register loads one cycle before timing.phase shows the beat, so
+  // the slice enables come from the timer's next phase and the next mask.
+  logic                                    port_beat_valid;
+  logic                                    port_xing_start;
+  logic [ BEAT_SEL_W-1:0]                  port_beat_sel;
+  logic [      BEATS-1:0][CH_PER_BEAT-1:0] mask_next_by_beat;
+  logic [CH_PER_BEAT-1:0]                  port_enable;
+  logic                                    port_played;
+  logic [TEST_XING_W-1:0]                  port_xing;
+  logic                                    play_beat;
 
-  btp_clock_gate u_input_gate (
-      .clk      (clk),
-      .enable   (adc_valid),
-      .gated_clk(input_clk)
+  assign port_beat_valid = rst_n && timing.next_locked && (timing.next_phase < PHASE_W'(BEATS));
+  assign port_xing_start = rst_n && timing.next_locked && (timing.next_phase == '0);
+  assign port_beat_sel = timing.next_phase[BEAT_SEL_W-1:0];
+  assign play_beat = port_beat_valid && port_played;
+
+  for (genvar beat = 0; beat < BEATS; beat++) begin : g_mask_beat
+    assign mask_next_by_beat[beat] = cfg.mask_next[beat*CH_PER_BEAT+:CH_PER_BEAT];
+  end
+
+  assign port_enable = port_beat_valid ? ~mask_next_by_beat[port_beat_sel] : '0;
+
+  // ---------------------------------------------------------------------------
+  // Playback
+  // ---------------------------------------------------------------------------
+  btp_playback u_playback (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_xing_start(port_xing_start),
+      .port_played    (port_played),
+      .port_xing      (port_xing),
+      .play           (play)
   );
 
-  always_ff @(posedge input_clk) begin
-    input_data_q <= adc_data;
+  // Only the words that hold bits of an enabled channel are read
+  logic [TEST_WORDS-1:0] read_words;
+  logic [    BEAT_W-1:0] memory_data;
+
+  for (genvar word = 0; word < TEST_WORDS; word++) begin : g_read_word
+    localparam int unsigned FIRST_POS = (word * APB_DATA_W) / CH_BEAT_W;
+    localparam int unsigned LAST_POS = (word * APB_DATA_W + APB_DATA_W - 1) / CH_BEAT_W;
+
+    assign read_words[word] = play_beat && (|port_enable[LAST_POS:FIRST_POS]);
   end
+
+  btp_test_memory u_test_memory (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_words(read_words),
+      .read_xing (port_xing),
+      .read_beat (timing.next_phase[BEAT_IDX_W-1:0]),
+      .read_data (memory_data),
+      .access    (test_access)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Input register
+  // ---------------------------------------------------------------------------
+  // Each slice loads only for an enabled channel of an ADC beat, so the slices
+  // of masked channels and of played beats hold still.
+  logic [BEAT_W-1:0] input_data_q;
+  logic              input_valid_q;
+  logic              memory_beat_q;
+  logic [BEAT_W-1:0] beat_data;
+
+  for (genvar pos = 0; pos < CH_PER_BEAT; pos++) begin : g_input
+    logic                 slice_clk;
+    logic [CH_BEAT_W-1:0] slice_q;
+
+    btp_clock_gate u_slice_gate (
+        .clk      (clk),
+        .enable   (port_enable[pos] && adc_valid && !port_played),
+        .gated_clk(slice_clk)
+    );
+
+    always_ff @(posedge slice_clk) begin
+      slice_q <= adc_data[pos*CH_BEAT_W+:CH_BEAT_W];
+    end
+
+    assign input_data_q[pos*CH_BEAT_W+:CH_BEAT_W] = slice_q;
+  end
+
+  assign beat_data = memory_beat_q ? memory_data : input_data_q;
 
   // ---------------------------------------------------------------------------
   // Beat decode and configuration select (x = k + 1)
@@ -98,6 +170,7 @@ module btp_ingress (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       input_valid_q   <= 1'b0;
+      memory_beat_q   <= 1'b0;
       stage2_valid_q  <= 1'b0;
       stage2_beat_q   <= '0;
       stage2_enable_q <= '0;
@@ -110,6 +183,7 @@ module btp_ingress (
       pointer_q       <= '0;
     end else begin
       input_valid_q   <= adc_valid;
+      memory_beat_q   <= play_beat;
 
       stage2_valid_q  <= beat_valid;
       stage2_enable_q <= enable;
@@ -160,12 +234,12 @@ module btp_ingress (
 
     // Operand select
     assign enable[pos] = beat_valid && !mask_by_beat[beat_sel][pos];
-    assign load_raw = enable[pos] && input_valid_q;
+    assign load_raw = enable[pos] && (input_valid_q || memory_beat_q);
     assign phase_sel = phase_sel_by_beat[beat_sel][pos];
 
     // Masked positions and missing beats feed zeros, so the subtractors of a
-    // masked position hold still while the input register changes.
-    assign channel_raw = load_raw ? input_data_q[pos*CH_BEAT_W+:CH_BEAT_W] : '0;
+    // masked position hold still while played beats pass the mux.
+    assign channel_raw = load_raw ? beat_data[pos*CH_BEAT_W+:CH_BEAT_W] : '0;
     assign pedestal = enable[pos] ? pedestal_by_beat[beat_sel][pos] : '0;
 
     assign raw.data[pos*CH_BEAT_W+:CH_BEAT_W] = channel_raw;
