@@ -53,6 +53,7 @@
 #define BTP_READOUT_CFG_RESET   0x00000800u
 #define BTP_CH_CFG_RESET        0u
 #define BTP_COEF_RESET          0u
+#define BTP_PLAYBACK_CFG_RESET  0u
 
 /* -----------------------------------------------------------------------------
  * BUILD fields
@@ -80,6 +81,7 @@
 #define BTP_STATUS_RAW_FROZEN       (1u << 16)
 #define BTP_STATUS_SPY_FROZEN       (1u << 17)
 #define BTP_STATUS_PLAYBACK         (1u << 18)
+#define BTP_STATUS_PLAYBACK_ARMED   (1u << 19)
 #define BTP_STATUS_W1C_MASK         0x00000F00u
 
 /* -----------------------------------------------------------------------------
@@ -152,7 +154,8 @@
 #define BTP_LUT_MASK                0x000000FFu
 #define BTP_LUT_ENTRIES             1024u
 
-#define BTP_TEST_MEM(x, k, w)       (0x80000u + 0x40u * (8u * (unsigned)(x) + (unsigned)(k)) \
+#define BTP_TEST_MEM_BASE           0x80000u
+#define BTP_TEST_MEM(x, k, w)       (BTP_TEST_MEM_BASE + 0x40u * (8u * (unsigned)(x) + (unsigned)(k)) \
                                      + 4u * (unsigned)(w))
 #define BTP_TEST_MEM_XINGS          32u
 

@@ -56,6 +56,7 @@ module btp_top
   btp_hist_if hist ();
   btp_slot_if slots ();
   btp_raw_ctrl_if raw_ctrl ();
+  btp_play_if play ();
 
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
@@ -71,6 +72,11 @@ module btp_top
       .ADDR_W(SPY_MEM_ADDR_W),
       .DATA_W(APB_DATA_W)
   ) spy_access ();
+
+  btp_mem_if #(
+      .ADDR_W(TEST_MEM_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) test_access ();
 
   // ---------------------------------------------------------------------------
   // Control
@@ -99,21 +105,25 @@ module btp_top
       .lut_access    (lut_access.master),
       .raw_ctrl      (raw_ctrl.control),
       .raw_access    (raw_access.master),
-      .spy_access    (spy_access.master)
+      .spy_access    (spy_access.master),
+      .play          (play.control),
+      .test_access   (test_access.master)
   );
 
   // ---------------------------------------------------------------------------
   // Trigger path
   // ---------------------------------------------------------------------------
   btp_ingress u_ingress (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .adc_data (adc_data),
-      .adc_valid(adc_valid),
-      .timing   (timing.unit),
-      .cfg      (cfg.ingress),
-      .samples  (samples.source),
-      .raw      (raw.source)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .adc_data   (adc_data),
+      .adc_valid  (adc_valid),
+      .timing     (timing.unit),
+      .cfg        (cfg.ingress),
+      .samples    (samples.source),
+      .raw        (raw.source),
+      .play       (play.ingress),
+      .test_access(test_access.slave)
   );
 
   btp_fir_array u_fir (

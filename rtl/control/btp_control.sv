@@ -28,7 +28,9 @@ module btp_control
            btp_mem_if.master                        lut_access,
            btp_raw_ctrl_if.control                  raw_ctrl,
            btp_mem_if.master                        raw_access,
-           btp_mem_if.master                        spy_access
+           btp_mem_if.master                        spy_access,
+           btp_play_if.control                      play,
+           btp_mem_if.master                        test_access
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -66,6 +68,7 @@ module btp_control
   logic                                      lane_mode_write;
   logic                                      readout_cfg_write;
   logic                                      freeze_cfg_write;
+  logic                                      playback_cfg_write;
   logic [   NUM_LANES-1:0]                   lane_const_write;
   logic [NUM_CHANNELS-1:0]                   channel_write;
   logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write;
@@ -75,6 +78,8 @@ module btp_control
   logic [  NSAMPLES_W-1:0]                   write_nsamples;
   logic                                      write_freeze_raw;
   logic                                      write_freeze_spy;
+  logic [ TEST_XING_W-1:0]                   write_last_xing;
+  logic                                      write_loop;
   logic [  PEDESTAL_W-1:0]                   write_pedestal;
   logic                                      write_phase_sel;
   logic [     DELAY_W-1:0]                   write_delay;
@@ -91,6 +96,14 @@ module btp_control
   logic                                      clear_overflow_count;
   logic                                      swap_request;
 
+  // Memory windows
+  logic                                      window_hit;
+  logic                                      window_fault;
+  logic                                      window_start;
+  logic                                      window_done;
+  logic                                      window_error;
+  logic [  APB_DATA_W-1:0]                   window_rdata;
+
   // ---------------------------------------------------------------------------
   // APB slave
   // ---------------------------------------------------------------------------
@@ -106,24 +119,12 @@ module btp_control
       .prdata               (prdata),
       .pready               (pready),
       .pslverr              (pslverr),
-      .lut_req              (lut_access.req),
-      .lut_write            (lut_access.write),
-      .lut_addr             (lut_access.addr),
-      .lut_wdata            (lut_access.wdata),
-      .lut_ack              (lut_access.ack),
-      .lut_rdata            (lut_access.rdata),
-      .raw_req              (raw_access.req),
-      .raw_write            (raw_access.write),
-      .raw_addr             (raw_access.addr),
-      .raw_wdata            (raw_access.wdata),
-      .raw_ack              (raw_access.ack),
-      .raw_rdata            (raw_access.rdata),
-      .spy_req              (spy_access.req),
-      .spy_write            (spy_access.write),
-      .spy_addr             (spy_access.addr),
-      .spy_wdata            (spy_access.wdata),
-      .spy_ack              (spy_access.ack),
-      .spy_rdata            (spy_access.rdata),
+      .window_hit           (window_hit),
+      .window_fault         (window_fault),
+      .window_start         (window_start),
+      .window_done          (window_done),
+      .window_error         (window_error),
+      .window_rdata         (window_rdata),
       .raw_frozen           (raw_ctrl.raw_frozen),
       .spy_frozen           (raw_ctrl.spy_frozen),
       .event_num            (raw_ctrl.event_num),
@@ -135,6 +136,13 @@ module btp_control
       .trigger_spy          (raw_ctrl.trigger_spy),
       .unfreeze_raw         (raw_ctrl.unfreeze_raw),
       .unfreeze_spy         (raw_ctrl.unfreeze_spy),
+      .play_arm             (play.arm),
+      .play_start           (play.start),
+      .play_stop            (play.stop),
+      .play_running         (play.running),
+      .play_armed           (play.armed),
+      .last_xing            (play.last_xing),
+      .loop                 (play.loop),
       .locked_next          (locked_next),
       .resync_pending_next  (resync_pending_next),
       .misaligned_next      (misaligned_next),
@@ -159,6 +167,7 @@ module btp_control
       .lane_mode_write      (lane_mode_write),
       .readout_cfg_write    (readout_cfg_write),
       .freeze_cfg_write     (freeze_cfg_write),
+      .playback_cfg_write   (playback_cfg_write),
       .lane_const_write     (lane_const_write),
       .channel_write        (channel_write),
       .coef_write           (coef_write),
@@ -168,6 +177,8 @@ module btp_control
       .write_nsamples       (write_nsamples),
       .write_freeze_raw     (write_freeze_raw),
       .write_freeze_spy     (write_freeze_spy),
+      .write_last_xing      (write_last_xing),
+      .write_loop           (write_loop),
       .write_pedestal       (write_pedestal),
       .write_phase_sel      (write_phase_sel),
       .write_delay          (write_delay),
@@ -199,6 +210,33 @@ module btp_control
   );
 
   // ---------------------------------------------------------------------------
+  // Memory windows
+  // ---------------------------------------------------------------------------
+  btp_ctrl_windows u_windows (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .presetn    (presetn),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .raw_frozen (raw_ctrl.raw_frozen),
+      .spy_frozen (raw_ctrl.spy_frozen),
+      .playing    (play.running),
+      .hit        (window_hit),
+      .fault      (window_fault),
+      .start      (window_start),
+      .done       (window_done),
+      .error      (window_error),
+      .rdata      (window_rdata),
+      .lut_access (lut_access),
+      .test_access(test_access),
+      .raw_access (raw_access),
+      .spy_access (spy_access)
+  );
+
+  // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
   btp_ctrl_regs u_regs (
@@ -212,6 +250,7 @@ module btp_control
       .lane_mode_write     (lane_mode_write),
       .readout_cfg_write   (readout_cfg_write),
       .freeze_cfg_write    (freeze_cfg_write),
+      .playback_cfg_write  (playback_cfg_write),
       .lane_const_write    (lane_const_write),
       .channel_write       (channel_write),
       .coef_write          (coef_write),
@@ -221,6 +260,8 @@ module btp_control
       .write_nsamples      (write_nsamples),
       .write_freeze_raw    (write_freeze_raw),
       .write_freeze_spy    (write_freeze_spy),
+      .write_last_xing     (write_last_xing),
+      .write_loop          (write_loop),
       .write_pedestal      (write_pedestal),
       .write_phase_sel     (write_phase_sel),
       .write_delay         (write_delay),
@@ -228,6 +269,7 @@ module btp_control
       .write_coefs         (write_coefs),
       .bank_swap           (bank_swap),
       .mask                (cfg.mask),
+      .mask_next           (cfg.mask_next),
       .pedestal            (cfg.pedestal),
       .phase_sel           (cfg.phase_sel),
       .delay               (cfg.delay),
@@ -242,6 +284,8 @@ module btp_control
       .nsamples            (raw_ctrl.nsamples),
       .freeze_raw_on_accept(raw_ctrl.freeze_raw_on_accept),
       .freeze_spy_on_accept(raw_ctrl.freeze_spy_on_accept),
+      .last_xing           (play.last_xing),
+      .loop                (play.loop),
       .tmr_err_count_next  (tmr_err_count_next)
   );
 
@@ -278,6 +322,8 @@ module btp_control
       .orbit_len            (orbit_len),
       .bcr_offset           (bcr_offset),
       .bank                 (bank),
+      .played               (play.played),
+      .test_pulse_accepted  (play.test_pulse),
       .clear_misaligned     (clear_misaligned),
       .clear_input_error    (clear_input_error),
       .clear_cmd_error      (clear_cmd_error),
@@ -290,12 +336,15 @@ module btp_control
       .slot                 (timing.slot),
       .relock               (timing.relock),
       .swap_boundary        (swap_boundary),
+      .next_locked          (timing.next_locked),
+      .next_phase           (timing.next_phase),
       .l1a_accepted         (raw_ctrl.accept),
       .resync_accepted      (raw_ctrl.resync),
       .frame_start          (frame.start),
       .frame_slot           (frame.slot),
       .frame_xing_num       (frame.xing_num),
       .frame_bank           (frame.bank),
+      .frame_playback       (frame.playback),
       .frame_misaligned     (frame.misaligned),
       .frame_input_error    (frame.input_error),
       .frame_cmd_error      (frame.cmd_error),

@@ -21,27 +21,13 @@ module btp_ctrl_apb
     output logic                  pready,
     output logic                  pslverr,
 
-    // Calibration LUT access
-    output logic                      lut_req,
-    output logic                      lut_write,
-    output logic [LUT_MEM_ADDR_W-1:0] lut_addr,
-    output logic [      ENERGY_W-1:0] lut_wdata,
-    input  logic                      lut_ack,
-    input  logic [      ENERGY_W-1:0] lut_rdata,
-
-    // History reads
-    output logic                      raw_req,
-    output logic                      raw_write,
-    output logic [RAW_MEM_ADDR_W-1:0] raw_addr,
-    output logic [    APB_DATA_W-1:0] raw_wdata,
-    input  logic                      raw_ack,
-    input  logic [    APB_DATA_W-1:0] raw_rdata,
-    output logic                      spy_req,
-    output logic                      spy_write,
-    output logic [SPY_MEM_ADDR_W-1:0] spy_addr,
-    output logic [    APB_DATA_W-1:0] spy_wdata,
-    input  logic                      spy_ack,
-    input  logic [    APB_DATA_W-1:0] spy_rdata,
+    // Memory windows
+    input logic                  window_hit,
+    input logic                  window_fault,
+    input logic                  window_start,
+    input logic                  window_done,
+    input logic                  window_error,
+    input logic [APB_DATA_W-1:0] window_rdata,
 
     // Raw-path status
     input logic                   raw_frozen,
@@ -57,6 +43,15 @@ module btp_ctrl_apb
     output logic trigger_spy,
     output logic unfreeze_raw,
     output logic unfreeze_spy,
+
+    // Playback commands, one cycle after the write access, and status
+    output logic                   play_arm,
+    output logic                   play_start,
+    output logic                   play_stop,
+    input  logic                   play_running,
+    input  logic                   play_armed,
+    input  logic [TEST_XING_W-1:0] last_xing,
+    input  logic                   loop,
 
     // Timer state as it will read in the next cycle
     input logic               locked_next,
@@ -87,6 +82,7 @@ module btp_ctrl_apb
     output logic                                      lane_mode_write,
     output logic                                      readout_cfg_write,
     output logic                                      freeze_cfg_write,
+    output logic                                      playback_cfg_write,
     output logic [   NUM_LANES-1:0]                   lane_const_write,
     output logic [NUM_CHANNELS-1:0]                   channel_write,
     output logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write,
@@ -96,6 +92,8 @@ module btp_ctrl_apb
     output logic [  NSAMPLES_W-1:0]                   write_nsamples,
     output logic                                      write_freeze_raw,
     output logic                                      write_freeze_spy,
+    output logic [ TEST_XING_W-1:0]                   write_last_xing,
+    output logic                                      write_loop,
     output logic [  PEDESTAL_W-1:0]                   write_pedestal,
     output logic                                      write_phase_sel,
     output logic [     DELAY_W-1:0]                   write_delay,
@@ -142,9 +140,6 @@ module btp_ctrl_apb
   localparam logic [REGION_W-1:0] REGION_GLOBAL = 8'h00;
   localparam logic [REGION_W-1:0] REGION_CHANNEL = 8'h01;
   localparam logic [REGION_W-1:0] REGION_COEF = 8'h02;
-  localparam logic [1:0] REGION_LUT = 2'b01;
-  localparam logic [2:0] REGION_RAW = 3'b101;
-  localparam logic [3:0] REGION_SPY = 4'hC;
 
   localparam logic [OFFSET_W-1:0] OFFSET_ID = 12'h000;
   localparam logic [OFFSET_W-1:0] OFFSET_BUILD = 12'h004;
@@ -170,6 +165,8 @@ module btp_ctrl_apb
   localparam logic [OFFSET_W-1:0] OFFSET_EVENT_NUM = 12'h0CC;
   localparam logic [OFFSET_W-1:0] OFFSET_RAW_POS = 12'h0D0;
   localparam logic [OFFSET_W-1:0] OFFSET_SPY_POS = 12'h0D4;
+  localparam logic [OFFSET_W-1:0] OFFSET_PLAYBACK_CFG = 12'h0E0;
+  localparam logic [OFFSET_W-1:0] OFFSET_PLAYBACK_CMD = 12'h0E4;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4254_5047;
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE   = APB_DATA_W'(NUM_CHANNELS)
@@ -189,6 +186,8 @@ module btp_ctrl_apb
   localparam int unsigned STATUS_OVERFLOW = 11;
   localparam int unsigned STATUS_RAW_FROZEN = 16;
   localparam int unsigned STATUS_SPY_FROZEN = 17;
+  localparam int unsigned STATUS_PLAYBACK = 18;
+  localparam int unsigned STATUS_PLAYBACK_ARMED = 19;
 
   // READOUT_CFG, FREEZE_CFG and FREEZE_CMD fields
   localparam int unsigned READOUT_LOOKBACK_LSB = 0;
@@ -203,14 +202,12 @@ module btp_ctrl_apb
   // RAW_POS and SPY_POS fields
   localparam int unsigned POS_XING_LSB = 16;
 
-  // History windows
-  localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned BEAT_LSB = 6;
-  localparam int unsigned RAW_POS_LSB = 9;
-  localparam int unsigned SPY_HALF_BIT = 2;
-  localparam int unsigned SPY_CH_LSB = 3;
-  localparam int unsigned SPY_POS_LSB = 9;
-  localparam int unsigned BEAT_WORDS = BEAT_W / APB_DATA_W;
+  // PLAYBACK_CFG and PLAYBACK_CMD fields
+  localparam int unsigned PLAYBACK_XINGS_LSB = 0;
+  localparam int unsigned PLAYBACK_LOOP_BIT = 8;
+  localparam int unsigned PLAYBACK_ARM_BIT = 0;
+  localparam int unsigned PLAYBACK_START_BIT = 1;
+  localparam int unsigned PLAYBACK_STOP_BIT = 2;
 
   // CH_CFG fields
   localparam int unsigned CH_PEDESTAL_LSB = 0;
@@ -223,9 +220,7 @@ module btp_ctrl_apb
     TARGET_GLOBAL,
     TARGET_CHANNEL,
     TARGET_COEF,
-    TARGET_LUT,
-    TARGET_RAW,
-    TARGET_SPY
+    TARGET_MEMORY
   } target_e;
 
   // ---------------------------------------------------------------------------
@@ -238,9 +233,6 @@ module btp_ctrl_apb
   logic                                   aligned;
   logic                                   channel_in_range;
   logic                                   coef_in_range;
-  logic                                   lut_in_range;
-  logic                                   raw_in_range;
-  logic                                   spy_in_range;
   target_e                                target;
   logic                                   global_hit;
   logic                                   global_writable;
@@ -262,10 +254,6 @@ module btp_ctrl_apb
 
   assign channel_in_range = (index < INDEX_W'(NUM_CHANNELS));
   assign coef_in_range = ({1'b0, paddr[5+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
-  assign lut_in_range = ({1'b0, paddr[12+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
-  assign raw_in_range     = (paddr[WORD_LSB+:WORD_IDX_W] < WORD_IDX_W'(BEAT_WORDS))
-                         && ({1'b0, paddr[BEAT_LSB+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
-  assign spy_in_range = ({1'b0, paddr[SPY_CH_LSB+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
 
   always_comb begin
     target = TARGET_NONE;
@@ -276,12 +264,8 @@ module btp_ctrl_apb
         target = TARGET_CHANNEL;
       end else if ((region == REGION_COEF) && coef_in_range) begin
         target = TARGET_COEF;
-      end else if ((paddr[19:18] == REGION_LUT) && lut_in_range) begin
-        target = TARGET_LUT;
-      end else if ((paddr[19:17] == REGION_RAW) && raw_in_range) begin
-        target = TARGET_RAW;
-      end else if ((paddr[19:16] == REGION_SPY) && spy_in_range) begin
-        target = TARGET_SPY;
+      end else if (window_hit) begin
+        target = TARGET_MEMORY;
       end
     end
   end
@@ -385,6 +369,13 @@ module btp_ctrl_apb
         global_rdata[0+:SPY_POS_W]         = spy_pos;
         global_rdata[POS_XING_LSB+:XING_W] = spy_pos_xing;
       end
+      OFFSET_PLAYBACK_CFG: begin
+        global_rdata[PLAYBACK_XINGS_LSB+:TEST_XING_W] = last_xing;
+        global_rdata[PLAYBACK_LOOP_BIT]               = loop;
+      end
+      OFFSET_PLAYBACK_CMD: begin
+        global_rdata = '0;
+      end
       default: begin
         global_hit = 1'b0;
         for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -435,8 +426,7 @@ module btp_ctrl_apb
   assign access_error = (target == TARGET_NONE)
                      || ((target == TARGET_GLOBAL)
                          && (!global_hit || (pwrite && !global_writable) || value_error))
-                     || ((target == TARGET_LUT) && !rst_n)
-                     || (((target == TARGET_RAW) || (target == TARGET_SPY)) && (pwrite || !rst_n));
+                     || ((target == TARGET_MEMORY) && window_fault);
 
   // ---------------------------------------------------------------------------
   // Decode registers
@@ -464,96 +454,6 @@ module btp_ctrl_apb
   end
 
   // ---------------------------------------------------------------------------
-  // Calibration LUT access
-  // ---------------------------------------------------------------------------
-  logic lut_start;
-  logic lut_done;
-  logic lut_abort;
-
-  assign lut_start = setup && (target == TARGET_LUT) && rst_n;
-
-  btp_ctrl_lut_port u_lut_port (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .start    (lut_start),
-      .write    (pwrite),
-      .addr     ({paddr[12+:CH_IDX_W], paddr[2+:LUT_ADDR_W]}),
-      .wdata    (pwdata[ENERGY_W-1:0]),
-      .done     (lut_done),
-      .abort    (lut_abort),
-      .mem_req  (lut_req),
-      .mem_write(lut_write),
-      .mem_addr (lut_addr),
-      .mem_wdata(lut_wdata),
-      .mem_ack  (lut_ack)
-  );
-
-  // ---------------------------------------------------------------------------
-  // History reads
-  // ---------------------------------------------------------------------------
-  logic                      raw_start;
-  logic                      raw_done;
-  logic                      raw_error;
-  logic [    APB_DATA_W-1:0] raw_read_data;
-  logic [RAW_MEM_ADDR_W-1:0] raw_start_addr;
-  logic                      spy_start;
-  logic                      spy_done;
-  logic                      spy_error;
-  logic [    APB_DATA_W-1:0] spy_read_data;
-  logic [SPY_MEM_ADDR_W-1:0] spy_start_addr;
-
-  assign raw_start = setup && (target == TARGET_RAW) && !access_error;
-  assign spy_start = setup && (target == TARGET_SPY) && !access_error;
-
-  assign raw_start_addr = {
-    paddr[RAW_POS_LSB+:HIST_POS_W], paddr[BEAT_LSB+:BEAT_IDX_W], paddr[WORD_LSB+:WORD_IDX_W]
-  };
-  assign spy_start_addr = {
-    paddr[SPY_POS_LSB+:SPY_POS_W], paddr[SPY_CH_LSB+:CH_IDX_W], paddr[SPY_HALF_BIT]
-  };
-
-  btp_ctrl_hist_port #(
-      .ADDR_W(RAW_MEM_ADDR_W)
-  ) u_raw_port (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .presetn   (presetn),
-      .start     (raw_start),
-      .start_addr(raw_start_addr),
-      .frozen    (raw_frozen),
-      .done      (raw_done),
-      .error     (raw_error),
-      .rdata     (raw_read_data),
-      .mem_req   (raw_req),
-      .mem_write (raw_write),
-      .mem_addr  (raw_addr),
-      .mem_wdata (raw_wdata),
-      .mem_ack   (raw_ack),
-      .mem_rdata (raw_rdata)
-  );
-
-  btp_ctrl_hist_port #(
-      .ADDR_W(SPY_MEM_ADDR_W)
-  ) u_spy_port (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .presetn   (presetn),
-      .start     (spy_start),
-      .start_addr(spy_start_addr),
-      .frozen    (spy_frozen),
-      .done      (spy_done),
-      .error     (spy_error),
-      .rdata     (spy_read_data),
-      .mem_req   (spy_req),
-      .mem_write (spy_write),
-      .mem_addr  (spy_addr),
-      .mem_wdata (spy_wdata),
-      .mem_ack   (spy_ack),
-      .mem_rdata (spy_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
   // APB response
   // ---------------------------------------------------------------------------
   // Register reads are sampled in the setup cycle. The raw-path fields give
@@ -561,38 +461,48 @@ module btp_ctrl_apb
   logic                  pready_q;
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
+  logic                  status_read_q;
+  logic [APB_DATA_W-1:0] playback_status;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
-    end else if (setup && !lut_start && !raw_start && !spy_start) begin
+    end else if (setup && !window_start) begin
       pready_q  <= 1'b1;
       pslverr_q <= access_error;
       prdata_q  <= (pwrite || access_error) ? '0 : read_data;
-    end else if (lut_done) begin
+    end else if (window_done) begin
       pready_q  <= 1'b1;
-      pslverr_q <= lut_abort;
-      prdata_q  <= (write_q || lut_abort) ? '0 : APB_DATA_W'(lut_rdata);
-    end else if (raw_done) begin
-      pready_q  <= 1'b1;
-      pslverr_q <= raw_error;
-      prdata_q  <= raw_error ? '0 : raw_read_data;
-    end else if (spy_done) begin
-      pready_q  <= 1'b1;
-      pslverr_q <= spy_error;
-      prdata_q  <= spy_error ? '0 : spy_read_data;
+      pslverr_q <= window_error;
+      prdata_q  <= window_rdata;
     end else begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
     end
   end
 
+  // The playback bits of STATUS are merged in the access cycle itself,
+  // because the run state is kept in ingress and has no next-cycle value here.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      status_read_q <= 1'b0;
+    end else if (setup) begin
+      status_read_q <= !pwrite && (target == TARGET_GLOBAL) && (offset == OFFSET_STATUS);
+    end
+  end
+
+  always_comb begin
+    playback_status                        = '0;
+    playback_status[STATUS_PLAYBACK]       = status_read_q && play_running;
+    playback_status[STATUS_PLAYBACK_ARMED] = status_read_q && play_armed;
+  end
+
   // presetn gates the outputs in its first cycle, before the registers clear
   assign pready  = presetn && pready_q;
   assign pslverr = presetn && pslverr_q;
-  assign prdata  = presetn ? prdata_q : '0;
+  assign prdata  = presetn ? (prdata_q | playback_status) : '0;
 
   // ---------------------------------------------------------------------------
   // Write strobes
@@ -600,6 +510,7 @@ module btp_ctrl_apb
   logic write_cycle;
   logic global_write;
   logic freeze_cmd_write;
+  logic playback_cmd_write;
 
   assign write_cycle  = presetn && pready_q && write_q && !error_q;
   assign global_write = write_cycle && (target_q == TARGET_GLOBAL);
@@ -637,6 +548,8 @@ module btp_ctrl_apb
   assign lane_mode_write = global_write && global_at(index_q, OFFSET_LANE_MODE);
   assign readout_cfg_write = global_write && global_at(index_q, OFFSET_READOUT_CFG);
   assign freeze_cfg_write = global_write && global_at(index_q, OFFSET_FREEZE_CFG);
+  assign playback_cfg_write = global_write && global_at(index_q, OFFSET_PLAYBACK_CFG);
+  assign playback_cmd_write = global_write && global_at(index_q, OFFSET_PLAYBACK_CMD);
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane_write
     assign lane_const_write[lane] = global_write && global_at(
@@ -658,6 +571,8 @@ module btp_ctrl_apb
   assign write_data       = pwdata;
   assign write_freeze_raw = pwdata[FREEZE_RAW_BIT];
   assign write_freeze_spy = pwdata[FREEZE_SPY_BIT];
+  assign write_last_xing  = pwdata[PLAYBACK_XINGS_LSB+:TEST_XING_W];
+  assign write_loop       = pwdata[PLAYBACK_LOOP_BIT];
   assign write_pedestal   = pwdata[CH_PEDESTAL_LSB+:PEDESTAL_W];
   assign write_phase_sel  = pwdata[CH_PHASE_SEL_BIT];
   assign write_delay      = pwdata[CH_DELAY_LSB+:DELAY_W];
@@ -684,6 +599,29 @@ module btp_ctrl_apb
       trigger_spy  <= freeze_cmd_write && pwdata[TRIGGER_SPY_BIT];
       unfreeze_raw <= freeze_cmd_write && pwdata[UNFREEZE_RAW_BIT];
       unfreeze_spy <= freeze_cmd_write && pwdata[UNFREEZE_SPY_BIT];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Playback commands
+  // ---------------------------------------------------------------------------
+  // A command written while rst_n is low is dropped, as the reset leaves
+  // playback stopped and disarmed. STOP overrides the other bits.
+  logic playback_command;
+  logic playback_stop_bit;
+
+  assign playback_command  = playback_cmd_write && rst_n;
+  assign playback_stop_bit = pwdata[PLAYBACK_STOP_BIT];
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      play_arm   <= 1'b0;
+      play_start <= 1'b0;
+      play_stop  <= 1'b0;
+    end else begin
+      play_arm   <= playback_command && pwdata[PLAYBACK_ARM_BIT] && !playback_stop_bit;
+      play_start <= playback_command && pwdata[PLAYBACK_START_BIT] && !playback_stop_bit;
+      play_stop  <= playback_command && playback_stop_bit;
     end
   end
 

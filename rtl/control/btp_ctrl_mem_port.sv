@@ -1,8 +1,8 @@
 // =============================================================================
-// btp_ctrl_hist_port.sv : APB read port to one history memory
+// btp_ctrl_mem_port.sv : APB access port to a history or test memory
 // =============================================================================
 
-module btp_ctrl_hist_port
+module btp_ctrl_mem_port
   import btp_pkg::*;
 #(
     parameter int unsigned ADDR_W = 15
@@ -13,8 +13,10 @@ module btp_ctrl_hist_port
 
     // APB side
     input  logic                  start,
+    input  logic                  write,
     input  logic [    ADDR_W-1:0] start_addr,
-    input  logic                  frozen,
+    input  logic [APB_DATA_W-1:0] wdata,
+    input  logic                  allowed,
     output logic                  done,
     output logic                  error,
     output logic [APB_DATA_W-1:0] rdata,
@@ -31,22 +33,24 @@ module btp_ctrl_hist_port
   // ---------------------------------------------------------------------------
   // Transfer state
   // ---------------------------------------------------------------------------
-  // The frozen status is checked in the first access cycle, the cycle whose
-  // status a register read would return. An unfreeze takes effect two cycles
-  // after its own access cycle, so a check in the setup cycle could still let
-  // a read through to a recording history.
-  logic              busy_q;
-  logic              check_q;
-  logic              owned_q;
-  logic              req_q;
-  logic [ADDR_W-1:0] addr_q;
-  logic              refuse;
-  logic              abort;
-  logic              launch;
+  // The access is checked in the first access cycle, the cycle whose
+  // status a register read would return. A history unfreeze takes effect two
+  // cycles after its own access cycle, so a check in the setup cycle could
+  // still let a read through to a recording history.
+  logic                  busy_q;
+  logic                  check_q;
+  logic                  owned_q;
+  logic                  req_q;
+  logic                  write_q;
+  logic [    ADDR_W-1:0] addr_q;
+  logic [APB_DATA_W-1:0] wdata_q;
+  logic                  refuse;
+  logic                  abort;
+  logic                  launch;
 
-  assign refuse = busy_q && check_q && (!frozen || !rst_n);
+  assign refuse = busy_q && check_q && (!allowed || !rst_n);
   assign abort  = busy_q && !check_q && !rst_n;
-  assign launch = presetn && rst_n && busy_q && !owned_q && !req_q && (frozen || !check_q);
+  assign launch = presetn && rst_n && busy_q && !owned_q && !req_q && (allowed || !check_q);
   assign done   = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
   assign error  = refuse || abort;
   assign rdata  = mem_rdata;
@@ -73,7 +77,9 @@ module btp_ctrl_hist_port
 
   always_ff @(posedge clk) begin
     if (start) begin
-      addr_q <= start_addr;
+      write_q <= write;
+      addr_q  <= start_addr;
+      wdata_q <= wdata;
     end
   end
 
@@ -95,12 +101,12 @@ module btp_ctrl_hist_port
 
   always_ff @(posedge clk) begin
     if (launch) begin
-      mem_addr <= addr_q;
+      mem_write <= write_q;
+      mem_addr  <= addr_q;
+      mem_wdata <= wdata_q;
     end
   end
 
-  assign mem_req   = req_q;
-  assign mem_write = 1'b0;
-  assign mem_wdata = '0;
+  assign mem_req = req_q;
 
 endmodule

@@ -19,6 +19,7 @@ module btp_ctrl_regs
     input logic                                      lane_mode_write,
     input logic                                      readout_cfg_write,
     input logic                                      freeze_cfg_write,
+    input logic                                      playback_cfg_write,
     input logic [   NUM_LANES-1:0]                   lane_const_write,
     input logic [NUM_CHANNELS-1:0]                   channel_write,
     input logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write,
@@ -28,6 +29,8 @@ module btp_ctrl_regs
     input logic [  NSAMPLES_W-1:0]                   write_nsamples,
     input logic                                      write_freeze_raw,
     input logic                                      write_freeze_spy,
+    input logic [ TEST_XING_W-1:0]                   write_last_xing,
+    input logic                                      write_loop,
     input logic [  PEDESTAL_W-1:0]                   write_pedestal,
     input logic                                      write_phase_sel,
     input logic [     DELAY_W-1:0]                   write_delay,
@@ -39,6 +42,7 @@ module btp_ctrl_regs
 
     // Voted configuration
     output logic [NUM_CHANNELS-1:0]                                         mask,
+    output logic [NUM_CHANNELS-1:0]                                         mask_next,
     output logic [NUM_CHANNELS-1:0][  PEDESTAL_W-1:0]                       pedestal,
     output logic [NUM_CHANNELS-1:0]                                         phase_sel,
     output logic [NUM_CHANNELS-1:0][     DELAY_W-1:0]                       delay,
@@ -53,6 +57,8 @@ module btp_ctrl_regs
     output logic [  NSAMPLES_W-1:0]                                         nsamples,
     output logic                                                            freeze_raw_on_accept,
     output logic                                                            freeze_spy_on_accept,
+    output logic [ TEST_XING_W-1:0]                                         last_xing,
+    output logic                                                            loop,
 
     // TMR_ERR_COUNT as it will read in the next cycle
     output logic [COUNT_W-1:0] tmr_err_count_next
@@ -71,7 +77,8 @@ module btp_ctrl_regs
   localparam int unsigned FREEZE_RAW_BIT = 0;
   localparam int unsigned FREEZE_SPY_BIT = 1;
   localparam int unsigned SCRUB_W = $clog2(SCRUB_PERIOD);
-  localparam int unsigned FIXED_REGS = 8;
+  localparam int unsigned PLAYBACK_CFG_W = TEST_XING_W + 1;
+  localparam int unsigned FIXED_REGS = 9;
 
   localparam logic [READOUT_W-1:0] READOUT_RESET = {NSAMPLES_W'(NSAMPLES_MAX), LOOKBACK_W'(0)};
 
@@ -94,14 +101,15 @@ module btp_ctrl_regs
   // ---------------------------------------------------------------------------
   // Global registers
   // ---------------------------------------------------------------------------
-  logic [     MASK0_W-1:0] mask0;
-  logic [     MASK1_W-1:0] mask1;
-  logic [LANE_MODES_W-1:0] lane_modes;
-  logic [   READOUT_W-1:0] readout_value;
-  logic [FREEZE_CFG_W-1:0] freeze_value;
-  logic [FREEZE_CFG_W-1:0] freeze_write_data;
-  logic [  FIXED_REGS-1:0] fixed_mismatch;
-  logic [   NUM_LANES-1:0] lane_mismatch;
+  logic [       MASK0_W-1:0] mask0;
+  logic [       MASK1_W-1:0] mask1;
+  logic [  LANE_MODES_W-1:0] lane_modes;
+  logic [     READOUT_W-1:0] readout_value;
+  logic [  FREEZE_CFG_W-1:0] freeze_value;
+  logic [  FREEZE_CFG_W-1:0] freeze_write_data;
+  logic [PLAYBACK_CFG_W-1:0] playback_value;
+  logic [    FIXED_REGS-1:0] fixed_mismatch;
+  logic [     NUM_LANES-1:0] lane_mismatch;
 
   btp_tmr_reg #(
       .WIDTH      (MASK0_W),
@@ -220,6 +228,19 @@ module btp_ctrl_regs
       .mismatch  (fixed_mismatch[7])
   );
 
+  btp_tmr_reg #(
+      .WIDTH      (PLAYBACK_CFG_W),
+      .RESET_VALUE('0)
+  ) u_playback_cfg (
+      .clk       (clk),
+      .rst_n     (presetn),
+      .write_en  (playback_cfg_write),
+      .write_data({write_loop, write_last_xing}),
+      .scrub     (scrub),
+      .value     (playback_value),
+      .mismatch  (fixed_mismatch[8])
+  );
+
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     btp_tmr_reg #(
         .WIDTH      (LANE_CONST_W),
@@ -242,6 +263,16 @@ module btp_ctrl_regs
   assign nsamples             = readout_value[LOOKBACK_W+:NSAMPLES_W];
   assign freeze_raw_on_accept = freeze_value[FREEZE_RAW_BIT];
   assign freeze_spy_on_accept = freeze_value[FREEZE_SPY_BIT];
+  assign last_xing            = playback_value[0+:TEST_XING_W];
+  assign loop                 = playback_value[TEST_XING_W];
+
+  // Mask of the next cycle, for the input register of ingress
+  logic [MASK0_W-1:0] mask0_next;
+  logic [MASK1_W-1:0] mask1_next;
+
+  assign mask0_next = mask0_write ? write_data[MASK0_W-1:0] : mask0;
+  assign mask1_next = (mask1_write && (NUM_CHANNELS > 32)) ? write_data[MASK1_W-1:0] : mask1;
+  assign mask_next  = presetn ? NUM_CHANNELS'({mask1_next, mask0_next}) : '1;
 
   // ---------------------------------------------------------------------------
   // Channel and coefficient registers

@@ -23,6 +23,10 @@ module btp_xing_timer
     input logic [XING_W-1:0] bcr_offset,
     input logic              bank,
 
+    // Playback
+    input  logic played,
+    output logic test_pulse_accepted,
+
     // Status clears from APB writes
     input logic clear_misaligned,
     input logic clear_input_error,
@@ -38,6 +42,8 @@ module btp_xing_timer
     output logic [ SLOT_W-1:0] slot,
     output logic               relock,
     output logic               swap_boundary,
+    output logic               next_locked,
+    output logic [PHASE_W-1:0] next_phase,
 
     // Raw-path commands
     output logic l1a_accepted,
@@ -48,6 +54,7 @@ module btp_xing_timer
     output logic [SLOT_W-1:0] frame_slot,
     output logic [XING_W-1:0] frame_xing_num,
     output logic              frame_bank,
+    output logic              frame_playback,
     output logic              frame_misaligned,
     output logic              frame_input_error,
     output logic              frame_cmd_error,
@@ -80,6 +87,7 @@ module btp_xing_timer
     logic [SLOT_W-1:0] slot;
     logic [XING_W-1:0] xing_num;
     logic              bank;
+    logic              playback;
   } descriptor_t;
 
   function automatic logic [COUNT_W-1:0] count_step(input logic [COUNT_W-1:0] count,
@@ -90,6 +98,12 @@ module btp_xing_timer
       return count + 1'b1;
     end
     return count;
+  endfunction
+
+  function automatic logic several(input logic bcr, input logic l1a, input logic test_pulse,
+                                   input logic resync);
+    return (bcr && (l1a || test_pulse || resync)) || (l1a && (test_pulse || resync))
+        || (test_pulse && resync);
   endfunction
 
   function automatic logic [XING_W-1:0] xing_after(input logic [XING_W-1:0] xing_num,
@@ -146,6 +160,7 @@ module btp_xing_timer
   logic               resync_accept;
   logic               bcr_accept;
   logic               l1a_accept;
+  logic               test_pulse_accept;
   logic               cmd_error;
 
   assign locked_now = rst_n && (locked_q || strobe_q);
@@ -180,13 +195,12 @@ module btp_xing_timer
   // Command decode
   // ---------------------------------------------------------------------------
   assign cmd_any = bcr_q || l1a_q || test_pulse_q || resync_q;
-  assign cmd_multiple = (bcr_q && (l1a_q || test_pulse_q || resync_q))
-                     || (l1a_q && (test_pulse_q || resync_q))
-                     || (test_pulse_q && resync_q);
+  assign cmd_multiple = several(bcr_q, l1a_q, test_pulse_q, resync_q);
 
   assign resync_accept = locked_now && resync_q && !cmd_multiple;
   assign bcr_accept = xing_start && bcr_q && !cmd_multiple;
   assign l1a_accept = xing_start && l1a_q && !cmd_multiple;
+  assign test_pulse_accept = xing_start && test_pulse_q && !cmd_multiple;
   assign cmd_error = locked_now && (cmd_multiple || (cmd_any && !resync_q && (phase_now != '0)));
 
   // ---------------------------------------------------------------------------
@@ -325,20 +339,28 @@ module btp_xing_timer
   // ---------------------------------------------------------------------------
   // Frame descriptor queue
   // ---------------------------------------------------------------------------
-  // Entry k holds the crossing that started k crossings ago. The bank of the
-  // newest entry is filled in after its phase-3 boundary.
+  // Entry k holds the crossing that started k crossings ago. The bank and
+  // playback bit of the newest entry are taken again after its phase-3
+  // boundary.
   descriptor_t [QUEUE_DEPTH-1:0] queue_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_q <= '0;
     end else if (xing_start) begin
-      queue_q[0] <= '{valid: 1'b1, slot: slot_now, xing_num: xing_now, bank: bank};
+      queue_q[0] <= '{
+          valid: 1'b1,
+          slot: slot_now,
+          xing_num: xing_now,
+          bank: bank,
+          playback: played
+      };
       for (int entry = 1; entry < QUEUE_DEPTH; entry++) begin
         queue_q[entry] <= relock_now ? '0 : queue_q[entry-1];
       end
     end else if (locked_now && (phase_now == BANK_PHASE)) begin
-      queue_q[0].bank <= bank;
+      queue_q[0].bank     <= bank;
+      queue_q[0].playback <= played;
     end
   end
 
@@ -346,6 +368,7 @@ module btp_xing_timer
   assign frame_slot = queue_q[QUEUE_DEPTH-1].slot;
   assign frame_xing_num = queue_q[QUEUE_DEPTH-1].xing_num;
   assign frame_bank = queue_q[QUEUE_DEPTH-1].bank;
+  assign frame_playback = queue_q[QUEUE_DEPTH-1].playback;
   assign frame_misaligned = misaligned_q;
   assign frame_input_error = input_error_q;
   assign frame_cmd_error = cmd_error_q;
@@ -359,11 +382,39 @@ module btp_xing_timer
   assign swap_boundary = locked_now && (phase_now == SWAP_PHASE);
 
   // ---------------------------------------------------------------------------
+  // Look-ahead for the port side
+  // ---------------------------------------------------------------------------
+  // Lock and phase of the next cycle, from the inputs now at the ports, so that
+  // ingress can gate a beat in the cycle it arrives. rst_n is taken as high in
+  // both cycles. These repeat the lock and re-check terms above one cycle early.
+  logic               port_multiple;
+  logic               port_resync_accept;
+  logic               port_recheck;
+  logic               port_restart;
+  logic [PHASE_W-1:0] phase_step;
+
+  assign next_locked = locked_now || adc_strobe;
+  assign port_multiple = several(cmd_bcr, cmd_l1a, cmd_test_pulse, cmd_resync);
+  assign port_resync_accept = next_locked && cmd_resync && !port_multiple;
+  assign port_recheck = locked_now && resync_pending_next && adc_strobe && !port_resync_accept;
+
+  always_comb begin
+    phase_step = phase_q;
+    if (locked_now) begin
+      phase_step = (phase_now == LAST_PHASE) ? '0 : phase_now + 1'b1;
+    end
+  end
+
+  assign port_restart = (!locked_now && adc_strobe) || (port_recheck && (phase_step != '0));
+  assign next_phase = port_restart ? '0 : phase_step;
+
+  // ---------------------------------------------------------------------------
   // Raw-path commands
   // ---------------------------------------------------------------------------
   // A resync alone before lock is accepted too, although it leaves the timer
   // untouched.
   assign l1a_accepted = l1a_accept;
+  assign test_pulse_accepted = test_pulse_accept;
   assign resync_accepted = rst_n && resync_q && !cmd_multiple;
 
 endmodule

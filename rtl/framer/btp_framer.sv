@@ -90,6 +90,7 @@ module btp_framer (
   logic                                   misaligned_q;
   logic                                   input_error_q;
   logic                                   cmd_error_q;
+  logic                                   playback_q;
   logic [NUM_LANES-1:0][ LANE_MODE_W-1:0] mode_q;
   logic [NUM_LANES-1:0][LANE_CONST_W-1:0] const_q;
 
@@ -101,6 +102,7 @@ module btp_framer (
       misaligned_q  <= 1'b0;
       input_error_q <= 1'b0;
       cmd_error_q   <= 1'b0;
+      playback_q    <= 1'b0;
       mode_q        <= '0;
     end else if (start_accept) begin
       slot_q        <= frame.slot;
@@ -109,6 +111,7 @@ module btp_framer (
       misaligned_q  <= frame.misaligned;
       input_error_q <= frame.input_error;
       cmd_error_q   <= frame.cmd_error;
+      playback_q    <= frame.playback;
       mode_q        <= cfg.lane_mode;
     end
   end
@@ -266,6 +269,7 @@ module btp_framer (
       header.raw_last    = raw_last_q[lane];
       header.overflow    = overflow_q;
       header.frozen      = frozen_q;
+      header.playback    = playback_q;
       header.bank        = bank_q;
       header.warmup      = read_warmup;
       header.saturated   = read_saturated;

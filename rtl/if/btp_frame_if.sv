@@ -13,6 +13,7 @@ interface btp_frame_if;
   logic                 input_error;
   logic                 cmd_error;
   logic                 frozen;
+  logic                 playback;
 
   modport control(
     output start,
@@ -22,7 +23,8 @@ interface btp_frame_if;
     output misaligned,
     output input_error,
     output cmd_error,
-    output frozen
+    output frozen,
+    output playback
   );
 
   modport framer(
@@ -33,6 +35,7 @@ interface btp_frame_if;
     input misaligned,
     input input_error,
     input cmd_error,
-    input frozen
+    input frozen,
+    input playback
   );
 endinterface

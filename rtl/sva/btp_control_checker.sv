@@ -14,6 +14,7 @@ module btp_control_checker
     input logic                  penable,
     input logic                  pwrite,
     input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
     input logic [APB_DATA_W-1:0] prdata,
     input logic                  pready,
     input logic                  pslverr,
@@ -34,6 +35,24 @@ module btp_control_checker
     input logic                      spy_write,
     input logic [SPY_MEM_ADDR_W-1:0] spy_addr,
     input logic                      spy_ack,
+
+    // Test memory access
+    input logic                       test_req,
+    input logic                       test_write,
+    input logic [TEST_MEM_ADDR_W-1:0] test_addr,
+    input logic [     APB_DATA_W-1:0] test_wdata,
+    input logic                       test_ack,
+
+    // Playback
+    input logic                   play_arm,
+    input logic                   play_start,
+    input logic                   play_stop,
+    input logic                   play_test_pulse,
+    input logic [TEST_XING_W-1:0] play_last_xing,
+    input logic                   play_loop,
+    input logic                   play_running,
+    input logic                   play_armed,
+    input logic                   frame_playback,
 
     // Raw-path control
     input logic                   accept,
@@ -60,7 +79,9 @@ module btp_control_checker
     input logic               relock,
     input logic               bank,
     input logic               resync_pending,
-    input logic               frame_start
+    input logic               frame_start,
+    input logic               next_locked,
+    input logic [PHASE_W-1:0] next_phase
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
@@ -76,6 +97,16 @@ module btp_control_checker
   localparam int unsigned RAW_FROZEN_BIT = 16;
   localparam int unsigned SPY_FROZEN_BIT = 17;
   localparam int unsigned POS_XING_LSB = 16;
+
+  // Playback registers and test-memory window
+  localparam logic [APB_ADDR_W-1:0] PLAYBACK_CMD_ADDR = 20'h000E4;
+  localparam int unsigned PLAYBACK_BIT = 18;
+  localparam int unsigned PLAYBACK_ARMED_BIT = 19;
+  localparam int unsigned ARM_BIT = 0;
+  localparam int unsigned START_BIT = 1;
+  localparam int unsigned STOP_BIT = 2;
+  localparam int unsigned TEST_ACCESS_MAX = 4;
+  localparam logic [5:0] TEST_REGION = 6'b10_0000;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -231,6 +262,94 @@ module btp_control_checker
   )));
 
   // ---------------------------------------------------------------------------
+  // Test memory access
+  // ---------------------------------------------------------------------------
+  logic test_setup;
+
+  // An in-range test-memory address, decoded independently of the slave
+  assign test_setup = psel && !penable && (paddr[19:14] == TEST_REGION) && (paddr[1:0] == 2'b00)
+                   && (paddr[5:2] < 4'(TEST_WORDS)) && ({1'b0, paddr[8:6]} < 4'(BEATS));
+
+  a_test_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) test_req && !test_ack |=> test_req
+    && $stable(
+      test_write
+  ) && $stable(
+      test_addr
+  ) && $stable(
+      test_wdata
+  ));
+
+  a_test_release :
+  assert property (@(posedge clk) disable iff (!rst_n) test_req && test_ack |=> !test_req);
+
+  a_test_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) test_ack |-> test_req);
+
+  a_test_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) test_req |->
+    (test_addr[0+:WORD_IDX_W] < WORD_IDX_W'(TEST_WORDS))
+    && ({1'b0, test_addr[WORD_IDX_W+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS)));
+
+  a_test_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      test_req
+  ) && (test_req -> !$isunknown(
+      {test_write, test_addr, test_wdata}
+  )));
+
+  a_test_ready_in_time :
+  assert property (@(posedge clk) disable iff (!presetn)
+    test_setup |=> ##[0:TEST_ACCESS_MAX] pready);
+
+  a_test_error_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn) test_setup && !rst_n |=> pready && pslverr);
+
+  a_test_error_playing :
+  assert property (@(posedge clk) disable iff (!presetn)
+    test_setup && rst_n ##1 (play_running || !rst_n) |=> pready && pslverr);
+
+  // ---------------------------------------------------------------------------
+  // Playback commands and status
+  // ---------------------------------------------------------------------------
+  logic command_write;
+
+  assign command_write = rst_n && psel && penable && pready && !pslverr && pwrite
+                      && (paddr == PLAYBACK_CMD_ADDR);
+
+  a_play_commands :
+  assert property (@(posedge clk) disable iff (!presetn) ##1 (play_arm == $past(
+      command_write && pwdata[ARM_BIT] && !pwdata[STOP_BIT]
+  )) && (play_start == $past(
+      command_write && pwdata[START_BIT] && !pwdata[STOP_BIT]
+  )) && (play_stop == $past(
+      command_write && pwdata[STOP_BIT]
+  )));
+
+  a_test_pulse_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) play_test_pulse |-> locked && (phase == '0));
+
+  a_test_pulse_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(play_test_pulse && (accept || resync)));
+
+  a_apb_status_playback :
+  assert property (@(posedge clk) disable iff (!presetn)
+    read_setup && (paddr == STATUS_ADDR) |=> (prdata[PLAYBACK_BIT] == play_running)
+    && (prdata[PLAYBACK_ARMED_BIT] == play_armed));
+
+  a_play_known :
+  assert property (@(posedge clk) disable iff (!presetn) !$isunknown(
+      {play_arm, play_start, play_stop, play_last_xing, play_loop}
+  ));
+
+  a_play_status_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {play_test_pulse, play_running, play_armed}
+  ) && (frame_start -> !$isunknown(
+      frame_playback
+  )));
+
+  // ---------------------------------------------------------------------------
   // Raw-path commands and settings
   // ---------------------------------------------------------------------------
   a_accept_phase :
@@ -295,56 +414,88 @@ module btp_control_checker
       {phase, slot}
   )));
 
+  // The look-ahead must match what the timer shows one cycle later
+  a_next_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+      rst_n
+  ) |-> (locked == $past(
+      next_locked
+  )));
+
+  a_next_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+      rst_n
+  ) && locked |-> (phase == $past(
+      next_phase
+  )));
+
   a_bank_known :
   assert property (@(posedge clk) disable iff (!presetn) !$isunknown(bank));
 
 endmodule
 
 bind btp_control btp_control_checker u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .presetn       (presetn),
-    .psel          (psel),
-    .penable       (penable),
-    .pwrite        (pwrite),
-    .paddr         (paddr),
-    .prdata        (prdata),
-    .pready        (pready),
-    .pslverr       (pslverr),
-    .lut_req       (lut_access.req),
-    .lut_write     (lut_access.write),
-    .lut_addr      (lut_access.addr),
-    .lut_wdata     (lut_access.wdata),
-    .lut_ack       (lut_access.ack),
-    .raw_req       (raw_access.req),
-    .raw_write     (raw_access.write),
-    .raw_addr      (raw_access.addr),
-    .raw_ack       (raw_access.ack),
-    .spy_req       (spy_access.req),
-    .spy_write     (spy_access.write),
-    .spy_addr      (spy_access.addr),
-    .spy_ack       (spy_access.ack),
-    .accept        (raw_ctrl.accept),
-    .resync        (raw_ctrl.resync),
-    .trigger_raw   (raw_ctrl.trigger_raw),
-    .trigger_spy   (raw_ctrl.trigger_spy),
-    .unfreeze_raw  (raw_ctrl.unfreeze_raw),
-    .unfreeze_spy  (raw_ctrl.unfreeze_spy),
-    .lookback      (raw_ctrl.lookback),
-    .nsamples      (raw_ctrl.nsamples),
-    .raw_frozen    (raw_ctrl.raw_frozen),
-    .spy_frozen    (raw_ctrl.spy_frozen),
-    .frame_frozen  (frame.frozen),
-    .event_num     (raw_ctrl.event_num),
-    .raw_pos       (raw_ctrl.raw_pos),
-    .raw_pos_xing  (raw_ctrl.raw_pos_xing),
-    .spy_pos       (raw_ctrl.spy_pos),
-    .spy_pos_xing  (raw_ctrl.spy_pos_xing),
-    .locked        (timing.locked),
-    .phase         (timing.phase),
-    .slot          (timing.slot),
-    .relock        (timing.relock),
-    .bank          (timing.bank),
-    .resync_pending(u_timer.resync_pending_q),
-    .frame_start   (frame.start)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .presetn        (presetn),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .lut_req        (lut_access.req),
+    .lut_write      (lut_access.write),
+    .lut_addr       (lut_access.addr),
+    .lut_wdata      (lut_access.wdata),
+    .lut_ack        (lut_access.ack),
+    .raw_req        (raw_access.req),
+    .raw_write      (raw_access.write),
+    .raw_addr       (raw_access.addr),
+    .raw_ack        (raw_access.ack),
+    .spy_req        (spy_access.req),
+    .spy_write      (spy_access.write),
+    .spy_addr       (spy_access.addr),
+    .spy_ack        (spy_access.ack),
+    .test_req       (test_access.req),
+    .test_write     (test_access.write),
+    .test_addr      (test_access.addr),
+    .test_wdata     (test_access.wdata),
+    .test_ack       (test_access.ack),
+    .play_arm       (play.arm),
+    .play_start     (play.start),
+    .play_stop      (play.stop),
+    .play_test_pulse(play.test_pulse),
+    .play_last_xing (play.last_xing),
+    .play_loop      (play.loop),
+    .play_running   (play.running),
+    .play_armed     (play.armed),
+    .frame_playback (frame.playback),
+    .accept         (raw_ctrl.accept),
+    .resync         (raw_ctrl.resync),
+    .trigger_raw    (raw_ctrl.trigger_raw),
+    .trigger_spy    (raw_ctrl.trigger_spy),
+    .unfreeze_raw   (raw_ctrl.unfreeze_raw),
+    .unfreeze_spy   (raw_ctrl.unfreeze_spy),
+    .lookback       (raw_ctrl.lookback),
+    .nsamples       (raw_ctrl.nsamples),
+    .raw_frozen     (raw_ctrl.raw_frozen),
+    .spy_frozen     (raw_ctrl.spy_frozen),
+    .frame_frozen   (frame.frozen),
+    .event_num      (raw_ctrl.event_num),
+    .raw_pos        (raw_ctrl.raw_pos),
+    .raw_pos_xing   (raw_ctrl.raw_pos_xing),
+    .spy_pos        (raw_ctrl.spy_pos),
+    .spy_pos_xing   (raw_ctrl.spy_pos_xing),
+    .locked         (timing.locked),
+    .phase          (timing.phase),
+    .slot           (timing.slot),
+    .relock         (timing.relock),
+    .bank           (timing.bank),
+    .resync_pending (u_timer.resync_pending_q),
+    .frame_start    (frame.start),
+    .next_locked    (timing.next_locked),
+    .next_phase     (timing.next_phase)
 );

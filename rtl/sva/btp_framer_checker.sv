@@ -9,6 +9,7 @@ module btp_framer_checker
     input logic                                             rst_n,
     input logic                                             frame_start_in,
     input logic [              SLOT_W-1:0]                  frame_slot,
+    input logic                                             frame_playback,
     input logic                                             energy_active,
     input logic [             SCHED_W-1:0]                  energy_sched,
     input logic [              SLOT_W-1:0]                  energy_slot,
@@ -141,15 +142,18 @@ module btp_framer_checker
   localparam int unsigned HEADER_LSB = LANE_WIDTH - HEADER_W;
   localparam int unsigned RAW_VALID_BIT = 15;
   localparam int unsigned OVERFLOW_BIT = 12;
+  localparam int unsigned PLAYBACK_BIT = 10;
 
   logic [   NUM_LANES-1:0] framed_lane;
   logic [SLOT_COUNT_W-1:0] framed_count;
   logic [   NUM_LANES-1:0] framed_q        [FRAMER_LEAD];
   logic [SLOT_COUNT_W-1:0] take_count_q    [FRAMER_LEAD];
   logic                    overflow_q      [FRAMER_LEAD];
+  logic                    playback_q      [FRAMER_LEAD];
   logic [SLOT_COUNT_W-1:0] raw_valid_count;
   logic                    overflow_seen;
   logic                    overflow_match;
+  logic                    playback_match;
 
   always_comb begin
     framed_count = '0;
@@ -163,10 +167,12 @@ module btp_framer_checker
     framed_q[0]     <= framed_lane;
     take_count_q[0] <= take_count;
     overflow_q[0]   <= overflow;
+    playback_q[0]   <= frame_playback;
     for (int stage = 1; stage < FRAMER_LEAD; stage++) begin
       framed_q[stage]     <= framed_q[stage-1];
       take_count_q[stage] <= take_count_q[stage-1];
       overflow_q[stage]   <= overflow_q[stage-1];
+      playback_q[stage]   <= playback_q[stage-1];
     end
   end
 
@@ -174,6 +180,7 @@ module btp_framer_checker
     raw_valid_count = '0;
     overflow_seen   = 1'b0;
     overflow_match  = 1'b1;
+    playback_match  = 1'b1;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       if (framed_q[FRAMER_LEAD-1][lane]) begin
         raw_valid_count = raw_valid_count
@@ -181,6 +188,9 @@ module btp_framer_checker
         overflow_seen = lane_data[lane*LANE_WIDTH+HEADER_LSB+OVERFLOW_BIT];
         if (overflow_seen != overflow_q[FRAMER_LEAD-1]) begin
           overflow_match = 1'b0;
+        end
+        if (lane_data[lane*LANE_WIDTH+HEADER_LSB+PLAYBACK_BIT] != playback_q[FRAMER_LEAD-1]) begin
+          playback_match = 1'b0;
         end
       end
     end
@@ -263,6 +273,9 @@ module btp_framer_checker
   a_overflow_sent :
   assert property (frame_start |-> overflow_match);
 
+  a_playback_sent :
+  assert property (frame_start |-> playback_match);
+
   a_idle_lanes_zero :
   assert property (!frame_start && (out_left_q == '0) |-> (lane_data == '0));
 
@@ -273,6 +286,7 @@ bind btp_framer btp_framer_checker u_checker (
     .rst_n         (rst_n),
     .frame_start_in(frame.start),
     .frame_slot    (frame.slot),
+    .frame_playback(frame.playback),
     .energy_active (energies.active),
     .energy_sched  (energies.sched),
     .energy_slot   (energies.slot),
