@@ -57,6 +57,7 @@ The interfaces between the units are listed in the following table.
    ``btp_energy_if``       peak, framer          Energy store writes
    ``btp_frame_if``        control, framer       Frame start and descriptor
    ``btp_mem_if``          control, memories     APB memory access
+   ``btp_play_if``         control, ingress      Playback commands, settings, status
    ======================  ====================  =====================================
 
 Timing
@@ -109,11 +110,21 @@ on the new timing.
 Ingress
 =======
 
-The input register takes ``adc_data`` and ``adc_valid`` in every cycle. When
-the timer is locked and ``timing.phase`` is a beat phase, the register holds
-beat ``timing.phase``, and the mask, pedestal, phase select and delay of its
-eight channels are sampled. A beat without ``adc_valid`` is replaced by zero
-samples.
+The input register is split into eight 48-bit slices, one per channel
+position, each behind its own clock gate. A slice is loaded from ``adc_data``
+at the end of port cycle ``k`` only when ``adc_valid`` is high, the timer will
+show beat ``k`` in the next cycle and the channel arriving in that slice is
+enabled. The register is loaded one cycle before ``timing.phase`` shows the
+beat, so the decision uses ``timing.next_locked``, ``timing.next_phase`` and
+``cfg.mask_next``. The control unit computes them from its port inputs and from
+the APB write of the same cycle, which makes a locking or re-locking strobe and
+a MASK write with access cycle ``T(n) + k`` take effect on the right beat. The
+slice of a masked channel holds, so the logic fed from it does not toggle.
+
+When the timer is locked and ``timing.phase`` is a beat phase, the register
+holds beat ``timing.phase``, and the mask, pedestal, phase select and delay of
+its eight channels are sampled. A beat without ``adc_valid`` is replaced by
+zero samples, and so is every masked channel before the pedestal subtractor.
 
 The conditioned samples are written into the delay line at the end of cycle
 ``k + 2`` and read in cycle ``k + 3``, so a delay of 0 reads the entry just
@@ -122,6 +133,63 @@ written. The samples of one channel position go into a delay line of
 chosen by the beat and by a three-bit crossing pointer, and the read address
 is the same beat at the pointer minus the channel's delay. A masked channel
 writes nothing, and its ``ch_valid`` bit and samples are zero.
+
+Playback
+--------
+
+The test memory (``btp_test_memory``) holds 32 crossings of input beats in
+twelve one-port RAMs of ``32 x BEATS`` words of 32 bits, one RAM per APB word
+of a beat. Row ``{x, k}`` of RAM ``w`` holds word ``w`` of beat ``k`` of
+test-memory crossing ``x``, so an APB write needs no write mask.
+
+The run state (``btp_playback``) decides in port cycle ``T(n)``, when
+``timing.next_phase`` is 0, whether crossing ``n`` is played and from which
+test-memory crossing. A re-locking strobe starts a crossing in the same way,
+so it advances the test-memory crossing too. The registers of the run state
+are listed in the following table.
+
+.. table:: Playback run state
+
+   ====================  =====================================================
+   Register              Content
+   ====================  =====================================================
+   ``running_q``         ``STATUS.PLAYBACK``, ``play.running``
+   ``armed_q``           ``STATUS.PLAYBACK_ARMED``, ``play.armed``
+   ``pending_q``         The next crossing is played
+   ``index_q``           Test-memory crossing of the next played crossing
+   ``last_q``            ``XINGS`` taken when the run starts
+   ``loop_q``            ``LOOP`` taken when the run starts
+   ``current_played_q``  The crossing in the input register is played, ``play.played``
+   ``current_index_q``   Its test-memory crossing
+   ====================  =====================================================
+
+A ``START`` pulse is accepted when ``STATUS.PLAYBACK`` is clear in the access
+cycle of its write and in the cycle of the pulse. It sets ``pending_q``, and
+the next ``T(s)`` is at least one cycle later, which gives the rule
+``c <= T(s) - 2``. A test pulse is accepted when playback is armed, or an
+``ARM`` pulse comes in the same cycle, and no run is in progress. Its run
+starts with the next crossing, and the pulse is also used in its own cycle
+because a re-lock can start that crossing in the cycle of the pulse. A
+``STOP`` pulse clears ``pending_q`` and ``armed_q``, and wins over an
+``ARM``, ``START`` or test pulse in the same cycle. ``running_q`` falls at
+the end of cycle ``T(e)`` of the first crossing that is not played. ``rst_n``
+clears the whole run state.
+
+In port cycle ``T(n) + k`` of a played crossing the RAMs of the words that
+hold bits of an enabled channel of beat ``k`` are read at row ``{x, k}``. A
+word spans at most two channel slices, so a masked channel costs a RAM access
+only when it shares a word with an enabled one. The read data appears in the
+next cycle, the cycle in which the input register would hold the ADC beat,
+and a multiplexer after the register passes it on. A played beat loads no
+input-register slice and does not depend on ``adc_valid``.
+
+An APB access over ``test_access`` is granted in a cycle without a played
+read and acknowledged two cycles later, with the read data registered.
+Control refuses accesses while ``STATUS.PLAYBACK`` is set, so a played read
+and an access meet only when a re-lock starts a run in the cycle after its
+test pulse. The access then waits until the beats of that crossing have been
+read, which takes longer than the access time of the specification and breaks
+its rule that such an access completes before the first played beat is read.
 
 FIR array
 =========

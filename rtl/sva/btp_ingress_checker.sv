@@ -4,33 +4,83 @@
 
 module btp_ingress_checker
   import btp_pkg::*;
-(
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic [      BEAT_W-1:0]                               adc_data,
-    input logic                                                  adc_valid,
-    input logic                                                  timing_locked,
-    input logic [     PHASE_W-1:0]                               timing_phase,
-    input logic [NUM_CHANNELS-1:0]                               cfg_mask,
-    input logic [NUM_CHANNELS-1:0][PEDESTAL_W-1:0]               cfg_pedestal,
-    input logic [NUM_CHANNELS-1:0]                               cfg_phase_sel,
-    input logic [NUM_CHANNELS-1:0][   DELAY_W-1:0]               cfg_delay,
-    input logic                                                  samples_valid,
-    input logic [  BEAT_IDX_W-1:0]                               samples_beat,
-    input logic [ CH_PER_BEAT-1:0]                               samples_ch_valid,
-    input logic [ CH_PER_BEAT-1:0][    HALVES-1:0][SAMPLE_W-1:0] samples_sample,
-    input logic [ CH_PER_BEAT-1:0][    HALVES-1:0]               samples_sat,
-    input logic                                                  raw_valid,
-    input logic [  BEAT_IDX_W-1:0]                               raw_beat,
-    input logic                                                  raw_enabled,
-    input logic [      BEAT_W-1:0]                               raw_data
+#(
+    parameter int unsigned ENTRY_W = 2 * (SAMPLE_W + 1)
+) (
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic [         BEAT_W-1:0]                               adc_data,
+    input logic                                                     adc_valid,
+    input logic                                                     timing_locked,
+    input logic [        PHASE_W-1:0]                               timing_phase,
+    input logic                                                     timing_next_locked,
+    input logic [        PHASE_W-1:0]                               timing_next_phase,
+    input logic [   NUM_CHANNELS-1:0]                               cfg_mask,
+    input logic [   NUM_CHANNELS-1:0]                               cfg_mask_next,
+    input logic [   NUM_CHANNELS-1:0][PEDESTAL_W-1:0]               cfg_pedestal,
+    input logic [   NUM_CHANNELS-1:0]                               cfg_phase_sel,
+    input logic [   NUM_CHANNELS-1:0][   DELAY_W-1:0]               cfg_delay,
+    input logic                                                     samples_valid,
+    input logic [     BEAT_IDX_W-1:0]                               samples_beat,
+    input logic [    CH_PER_BEAT-1:0]                               samples_ch_valid,
+    input logic [    CH_PER_BEAT-1:0][    HALVES-1:0][SAMPLE_W-1:0] samples_sample,
+    input logic [    CH_PER_BEAT-1:0][    HALVES-1:0]               samples_sat,
+    input logic                                                     raw_valid,
+    input logic [     BEAT_IDX_W-1:0]                               raw_beat,
+    input logic                                                     raw_enabled,
+    input logic [         BEAT_W-1:0]                               raw_data,
+    input logic                                                     play_arm,
+    input logic                                                     play_start,
+    input logic                                                     play_stop,
+    input logic                                                     play_test_pulse,
+    input logic [    TEST_XING_W-1:0]                               play_last_xing,
+    input logic                                                     play_loop,
+    input logic                                                     play_running,
+    input logic                                                     play_armed,
+    input logic                                                     play_played,
+    input logic                                                     test_req,
+    input logic                                                     test_write,
+    input logic [TEST_MEM_ADDR_W-1:0]                               test_addr,
+    input logic [     APB_DATA_W-1:0]                               test_wdata,
+    input logic                                                     test_ack,
+    input logic [     APB_DATA_W-1:0]                               test_rdata,
+    input logic [     TEST_WORDS-1:0]                               read_words,
+    input logic [         BEAT_W-1:0]                               input_data,
+    input logic [    CH_PER_BEAT-1:0][   ENTRY_W-1:0]               stage2_entry,
+    input logic [    CH_PER_BEAT-1:0][   DELAY_W-1:0]               stage3_pointer,
+    input logic [    CH_PER_BEAT-1:0]                               line_write,
+    input logic [    CH_PER_BEAT-1:0][   ENTRY_W-1:0]               output_entry
 );
 
   // Cycles from the input register to the sample interface
   localparam int unsigned LAG = ING_PIPE - TIMER_OFFSET;
+  localparam int unsigned WORD_ADDR_W = TEST_XING_W + BEAT_IDX_W + WORD_IDX_W;
 
   typedef logic [CH_PER_BEAT-1:0][HALVES-1:0][SAMPLE_W-1:0] beat_samples_t;
   typedef logic [CH_PER_BEAT-1:0][HALVES-1:0] beat_flags_t;
+
+  // Test-memory words that hold bits of a channel position
+  function automatic logic [TEST_WORDS-1:0] position_words(input int pos);
+    logic [TEST_WORDS-1:0] words;
+    words = '0;
+    for (int word = 0; word < TEST_WORDS; word++) begin
+      if ((word * APB_DATA_W < (pos + 1) * CH_BEAT_W)
+          && ((word + 1) * APB_DATA_W > pos * CH_BEAT_W)) begin
+        words[word] = 1'b1;
+      end
+    end
+    return words;
+  endfunction
+
+  // Channel positions with bits in a test-memory word
+  function automatic logic [CH_PER_BEAT-1:0] word_positions(input int word);
+    logic [CH_PER_BEAT-1:0] positions;
+    positions = '0;
+    for (int pos = 0; pos < CH_PER_BEAT; pos++) begin
+      positions[pos] = |(position_words(pos) & (TEST_WORDS'(1) << word));
+    end
+    return positions;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Reference input register
@@ -39,21 +89,126 @@ module btp_ingress_checker
   logic              adc_valid_q;
   logic [   LAG-1:0] reset_history_q;
   logic              settled;
+  logic              started_q;
 
   always_ff @(posedge clk) begin
     adc_data_q      <= adc_data;
     adc_valid_q     <= adc_valid;
     reset_history_q <= {reset_history_q[LAG-2:0], rst_n};
+    started_q       <= rst_n;
   end
 
   // Out of reset for the whole pipeline depth
   assign settled = &reset_history_q;
 
   // ---------------------------------------------------------------------------
-  // Expected beat, taken from the register and the configuration
+  // Test-memory shadow, written from the access port
+  // ---------------------------------------------------------------------------
+  // Cleared by rst_n, so a word written before a core reset is not checked
+  localparam int unsigned SHADOW_WORDS = 1 << WORD_ADDR_W;
+
+  logic [  APB_DATA_W-1:0] shadow_q       [SHADOW_WORDS];
+  logic [SHADOW_WORDS-1:0] shadow_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid_q <= '0;
+    end else if (test_req && test_ack && test_write) begin
+      shadow_valid_q[test_addr] <= 1'b1;
+      shadow_q[test_addr]       <= test_wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Playback run tracking
+  // ---------------------------------------------------------------------------
+  logic                   xing_first;
+  logic                   played_beat;
+  logic [TEST_XING_W-1:0] last_xing_q;
+  logic                   loop_q;
+  logic [TEST_XING_W-1:0] run_last_q;
+  logic                   run_loop_q;
+  logic [TEST_XING_W-1:0] run_last;
+  logic                   run_loop;
+  logic                   running_q;
+  logic                   run_begins;
+  logic                   stop_seen_q;
+  logic                   prev_played_q;
+  logic [TEST_XING_W-1:0] index_q;
+  logic [TEST_XING_W-1:0] index_now;
+
+  assign xing_first  = timing_locked && (timing_phase == '0);
+  assign played_beat = play_played && timing_locked && (int'(timing_phase) < BEATS);
+
+  // Settings as they were in the cycle of the starting pulse
+  assign run_begins  = play_running && !running_q;
+  assign run_last    = run_begins ? last_xing_q : run_last_q;
+  assign run_loop    = run_begins ? loop_q : run_loop_q;
+
+  always_comb begin
+    index_now = index_q;
+    if (xing_first && play_played) begin
+      if (!prev_played_q || (index_q == run_last)) begin
+        index_now = '0;
+      end else begin
+        index_now = index_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_xing_q <= play_last_xing;
+    loop_q      <= play_loop;
+    if (!rst_n) begin
+      running_q     <= 1'b0;
+      run_last_q    <= '0;
+      run_loop_q    <= 1'b0;
+      stop_seen_q   <= 1'b0;
+      prev_played_q <= 1'b0;
+      index_q       <= '0;
+    end else begin
+      running_q  <= play_running;
+      run_last_q <= run_last;
+      run_loop_q <= run_loop;
+      if (run_begins) begin
+        stop_seen_q <= play_stop;
+      end else if (play_stop) begin
+        stop_seen_q <= 1'b1;
+      end
+      if (xing_first) begin
+        prev_played_q <= play_played;
+      end
+      index_q <= index_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat in the input register, from the ADC or the shadow
+  // ---------------------------------------------------------------------------
+  logic [    BEAT_W-1:0] source_beat;
+  logic [TEST_WORDS-1:0] source_known;
+
+  always_comb begin
+    logic [WORD_ADDR_W-1:0] address;
+
+    address      = '0;
+    source_beat  = adc_valid_q ? adc_data_q : '0;
+    source_known = '1;
+    if (played_beat) begin
+      for (int word = 0; word < TEST_WORDS; word++) begin
+        address = {index_now, timing_phase[BEAT_IDX_W-1:0], WORD_IDX_W'(word)};
+        source_known[word] = shadow_valid_q[address];
+        source_beat[word*APB_DATA_W+:APB_DATA_W] = source_known[word] ? shadow_q[address] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Expected beat, taken from the source and the configuration
   // ---------------------------------------------------------------------------
   logic                            expect_beat;
   logic          [CH_PER_BEAT-1:0] expect_enable;
+  logic          [CH_PER_BEAT-1:0] expect_known;
   logic          [CH_PER_BEAT-1:0] expect_direct;
   logic          [     BEAT_W-1:0] expect_raw;
   beat_samples_t                   expect_sample;
@@ -70,6 +225,7 @@ module btp_ingress_checker
     index         = 0;
     raw_sample    = '0;
     expect_enable = '0;
+    expect_known  = '1;
     expect_direct = '0;
     expect_raw    = '0;
     expect_sample = '0;
@@ -78,13 +234,14 @@ module btp_ingress_checker
       for (int pos = 0; pos < CH_PER_BEAT; pos++) begin
         channel            = int'(timing_phase) * CH_PER_BEAT + pos;
         expect_enable[pos] = !cfg_mask[channel];
+        expect_known[pos]  = ((position_words(pos) & ~source_known) == '0);
         expect_direct[pos] = (cfg_delay[channel] == '0);
-        if (expect_enable[pos] && adc_valid_q) begin
-          expect_raw[pos*CH_BEAT_W+:CH_BEAT_W] = adc_data_q[pos*CH_BEAT_W+:CH_BEAT_W];
+        if (expect_enable[pos] && (adc_valid_q || played_beat)) begin
+          expect_raw[pos*CH_BEAT_W+:CH_BEAT_W] = source_beat[pos*CH_BEAT_W+:CH_BEAT_W];
         end
         for (int half = 0; half < HALVES; half++) begin
           index                    = pos * SAMPLES_PER_CH + 2 * half + int'(cfg_phase_sel[channel]);
-          raw_sample               = adc_valid_q ? adc_data_q[index*ADC_W+:ADC_W] : '0;
+          raw_sample               = source_beat[index*ADC_W+:ADC_W];
           expect_sample[pos][half] = SAMPLE_W'(raw_sample) - SAMPLE_W'(cfg_pedestal[channel]);
           expect_sat[pos][half]    = (raw_sample == ADC_W'(ADC_MAX));
         end
@@ -96,6 +253,18 @@ module btp_ingress_checker
   endclocking
 
   default disable iff (!rst_n);
+
+  // ---------------------------------------------------------------------------
+  // Port-side look-ahead
+  // ---------------------------------------------------------------------------
+  a_next_locked :
+  assert property ($past(rst_n) |-> (timing_locked == $past(timing_next_locked)));
+
+  a_next_phase :
+  assert property ($past(rst_n) && timing_locked |-> (timing_phase == $past(timing_next_phase)));
+
+  a_next_mask :
+  assert property (started_q |-> (cfg_mask == $past(cfg_mask_next)));
 
   // ---------------------------------------------------------------------------
   // Valid and beat index
@@ -142,11 +311,44 @@ module btp_ingress_checker
     // A delay of zero returns the beat just conditioned
     a_direct_sample :
     assert property (settled && samples_ch_valid[pos] && $past(
-        expect_direct[pos], LAG
+        expect_direct[pos] && expect_known[pos], LAG
     ) |-> (samples_sample[pos] == $past(
         expect_sample[pos], LAG
     )) && (samples_sat[pos] == $past(
         expect_sat[pos], LAG
+    )));
+
+    // Input register slices load only for an enabled channel of an ADC beat
+    a_slice_holds :
+    assert property (started_q && !(expect_enable[pos] && adc_valid_q && !played_beat) |-> $stable(
+        input_data[pos*CH_BEAT_W+:CH_BEAT_W]
+    ));
+
+    a_slice_loads :
+    assert property (expect_enable[pos] && adc_valid_q && !played_beat |->
+        (input_data[pos*CH_BEAT_W+:CH_BEAT_W] == adc_data_q[pos*CH_BEAT_W+:CH_BEAT_W]));
+
+    // Downstream registers of a masked channel hold
+    a_stage2_holds :
+    assert property (started_q && !$past(expect_enable[pos]) |-> $stable(stage2_entry[pos]));
+
+    a_line_write_enabled :
+    assert property (line_write[pos] |-> $past(expect_enable[pos]));
+
+    a_stage3_holds :
+    assert property (settled && !$past(expect_enable[pos], 2) |-> $stable(stage3_pointer[pos]));
+
+    a_output_holds :
+    assert property (settled && !$past(expect_enable[pos], 3) |-> $stable(output_entry[pos]));
+
+    // Every enabled channel of a played beat had its words read
+    a_played_words_read :
+    assert property (played_beat && expect_enable[pos] |-> (($past(
+        read_words
+    ) & position_words(
+        pos
+    )) == position_words(
+        pos
     )));
   end
 
@@ -165,29 +367,140 @@ module btp_ingress_checker
   a_raw_enabled :
   assert property (raw_enabled == (|expect_enable));
 
-  a_raw_data :
-  assert property (raw_data == expect_raw);
+  for (genvar pos = 0; pos < CH_PER_BEAT; pos++) begin : g_raw_pos
+    // A played beat equals the words written to the test memory
+    a_raw_data :
+    assert property (expect_known[pos] |->
+        (raw_data[pos*CH_BEAT_W+:CH_BEAT_W] == expect_raw[pos*CH_BEAT_W+:CH_BEAT_W]));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Playback run state
+  // ---------------------------------------------------------------------------
+  a_play_known :
+  assert property (!$isunknown({play_running, play_armed, play_played}));
+
+  a_running_rises :
+  assert property ($rose(play_running) |-> $past(play_start || play_test_pulse));
+
+  a_running_falls :
+  assert property ($fell(play_running) |-> xing_first && !play_played);
+
+  a_start_runs :
+  assert property (play_start && !play_stop && !play_running && !$past(
+      play_running
+  ) |=> play_running);
+
+  a_pulse_runs :
+  assert property (play_test_pulse && (play_armed || play_arm) && !play_stop && !play_running |=>
+      play_running && !play_armed);
+
+  a_armed_rises :
+  assert property ($rose(play_armed) |-> $past(play_arm));
+
+  a_armed_falls :
+  assert property ($fell(play_armed) |-> $past(play_stop || play_test_pulse));
+
+  a_stop_disarms :
+  assert property (play_stop |=> !play_armed);
+
+  a_played_in_run :
+  assert property (play_played |-> play_running);
+
+  a_played_per_xing :
+  assert property ($changed(play_played) |-> xing_first);
+
+  // A run ends after P crossings unless it loops or is stopped
+  a_run_end :
+  assert property (xing_first && prev_played_q && !play_played |->
+      stop_seen_q || (!run_loop && (index_q == run_last)));
+
+  a_run_once :
+  assert property (xing_first && prev_played_q && play_played && !run_loop |->
+      (index_q != run_last));
+
+  // ---------------------------------------------------------------------------
+  // Test-memory reads and access
+  // ---------------------------------------------------------------------------
+  a_read_played :
+  assert property ((read_words != '0) |=> played_beat);
+
+  for (genvar word = 0; word < TEST_WORDS; word++) begin : g_word
+    a_read_enabled :
+    assert property (read_words[word] |=> |(expect_enable & word_positions(word)));
+  end
+
+  a_ack_needs_req :
+  assert property (test_ack |-> test_req);
+
+  a_ack_single :
+  assert property (test_ack |=> !test_ack);
+
+  a_ack_in_time :
+  assert property ($rose(test_req) |-> ##[1:3] test_ack);
+
+  a_request_stable :
+  assert property (test_req && !test_ack |=> test_req && $stable(
+      {test_write, test_addr, test_wdata}
+  ));
+
+  a_read_returns_word :
+  assert property (test_req && test_ack && !test_write && shadow_valid_q[test_addr] |-> (test_rdata == shadow_q[test_addr]));
 
 endmodule
 
+// The channel positions are a generate loop of CH_PER_BEAT = 8 in both builds
 bind btp_ingress btp_ingress_checker u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .adc_data        (adc_data),
-    .adc_valid       (adc_valid),
-    .timing_locked   (timing.locked),
-    .timing_phase    (timing.phase),
-    .cfg_mask        (cfg.mask),
-    .cfg_pedestal    (cfg.pedestal),
-    .cfg_phase_sel   (cfg.phase_sel),
-    .cfg_delay       (cfg.delay),
-    .samples_valid   (samples.valid),
-    .samples_beat    (samples.beat),
-    .samples_ch_valid(samples.ch_valid),
-    .samples_sample  (samples.sample),
-    .samples_sat     (samples.sat),
-    .raw_valid       (raw.valid),
-    .raw_beat        (raw.beat),
-    .raw_enabled     (raw.enabled),
-    .raw_data        (raw.data)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .adc_data          (adc_data),
+    .adc_valid         (adc_valid),
+    .timing_locked     (timing.locked),
+    .timing_phase      (timing.phase),
+    .timing_next_locked(timing.next_locked),
+    .timing_next_phase (timing.next_phase),
+    .cfg_mask          (cfg.mask),
+    .cfg_mask_next     (cfg.mask_next),
+    .cfg_pedestal      (cfg.pedestal),
+    .cfg_phase_sel     (cfg.phase_sel),
+    .cfg_delay         (cfg.delay),
+    .samples_valid     (samples.valid),
+    .samples_beat      (samples.beat),
+    .samples_ch_valid  (samples.ch_valid),
+    .samples_sample    (samples.sample),
+    .samples_sat       (samples.sat),
+    .raw_valid         (raw.valid),
+    .raw_beat          (raw.beat),
+    .raw_enabled       (raw.enabled),
+    .raw_data          (raw.data),
+    .play_arm          (play.arm),
+    .play_start        (play.start),
+    .play_stop         (play.stop),
+    .play_test_pulse   (play.test_pulse),
+    .play_last_xing    (play.last_xing),
+    .play_loop         (play.loop),
+    .play_running      (play.running),
+    .play_armed        (play.armed),
+    .play_played       (play.played),
+    .test_req          (test_access.req),
+    .test_write        (test_access.write),
+    .test_addr         (test_access.addr),
+    .test_wdata        (test_access.wdata),
+    .test_ack          (test_access.ack),
+    .test_rdata        (test_access.rdata),
+    .read_words        (read_words),
+    .input_data        (input_data_q),
+    .stage2_entry      ({g_pos[7].stage2_entry_q, g_pos[6].stage2_entry_q,
+                         g_pos[5].stage2_entry_q, g_pos[4].stage2_entry_q,
+                         g_pos[3].stage2_entry_q, g_pos[2].stage2_entry_q,
+                         g_pos[1].stage2_entry_q, g_pos[0].stage2_entry_q}),
+    .stage3_pointer    ({g_pos[7].stage3_pointer_q, g_pos[6].stage3_pointer_q,
+                         g_pos[5].stage3_pointer_q, g_pos[4].stage3_pointer_q,
+                         g_pos[3].stage3_pointer_q, g_pos[2].stage3_pointer_q,
+                         g_pos[1].stage3_pointer_q, g_pos[0].stage3_pointer_q}),
+    .line_write        (stage2_enable_q),
+    .output_entry      ({g_pos[7].output_entry_q, g_pos[6].output_entry_q,
+                         g_pos[5].output_entry_q, g_pos[4].output_entry_q,
+                         g_pos[3].output_entry_q, g_pos[2].output_entry_q,
+                         g_pos[1].output_entry_q, g_pos[0].output_entry_q})
 );
