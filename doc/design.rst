@@ -249,13 +249,28 @@ while a frame is in progress is ignored.
 Control
 =======
 
-The control unit has four parts. The APB slave (``u_apb``) decodes the
-register map, registers the read data in the setup cycle and forwards memory
-accesses to the LUT and the histories. The configuration registers
+The control unit has five parts. The APB slave (``u_apb``) decodes the
+register map and registers the read data in the setup cycle. The memory
+windows (``u_windows``) decode the LUT, test-memory and history windows and
+pass each access over its ``btp_mem_if``. The configuration registers
 (``u_regs``) hold every configuration field in a ``btp_tmr_reg``, with a
 free-running counter that gives the scrub strobe every 1,024 cycles. The status
 registers (``u_status``) hold the overflow flag and count and the bank-swap
 request, and the crossing timer (``u_timer``) holds the rest of the status.
+
+The test memory and the two histories share one port module,
+``btp_ctrl_mem_port``. It checks in the first access cycle whether the access
+is allowed (history frozen, or no playback run for the test memory) and
+answers a refused access with PSLVERR in the next cycle. Its request is reset
+by ``rst_n`` only, so a request cut by ``presetn`` still runs to its
+acknowledge, and the next access waits for it.
+
+``STATUS.PLAYBACK`` and ``STATUS.PLAYBACK_ARMED`` are the registers
+``play.running`` and ``play.armed`` of ingress. They are merged into the read
+data in the access cycle, because control has no next-cycle value of them.
+A ``PLAYBACK_CMD`` write gives one-cycle ``play.arm``, ``play.start`` or
+``play.stop`` pulses in the cycle after its access cycle. A write whose access
+cycle sees ``rst_n`` low gives no pulse.
 
 The register MASK0 is the instance ``u_control.u_regs.u_mask0`` of
 ``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Each copy is a
@@ -267,10 +282,17 @@ merged three identical copies inside one module into a single flop.
 The crossing timer registers ``adc_strobe`` and the commands in the same cycle
 as the ingress input register, so its phase is the phase of that register.
 Every crossing that starts while the timer is locked pushes a descriptor
-(ring slot, crossing number, bank) into a short queue, and the descriptor
-leaves as ``frame_if.start`` at phase 3 three crossings later in the large
-build, and at phase 8 two crossings later in the small build. A re-lock empties
-the queue.
+(ring slot, crossing number, bank, played bit) into a short queue, and the
+descriptor leaves as ``frame_if.start`` at phase 3 three crossings later in the
+large build, and at phase 8 two crossings later in the small build. The bank
+and ``play.played`` are taken again at phase 4 of the crossing. A re-lock
+empties the queue. An accepted test pulse is passed to ingress as
+``play.test_pulse`` in phase 0 of its crossing.
+
+The look-ahead fields ``timing.next_locked``, ``timing.next_phase`` and
+``cfg.mask_next`` (section Ingress) are combinational from the strobe, the
+commands and the APB write data at the ports, so they are timed from the input
+delay of the constraints.
 
 Raw path
 ========
