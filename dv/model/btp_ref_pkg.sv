@@ -7,14 +7,15 @@ package btp_ref_pkg;
   import btp_tb_pkg::*;
   import btp_raw_model_pkg::btp_raw_model;
   import btp_raw_model_pkg::btp_raw_facts_t;
+  import btp_raw_model_pkg::btp_raw_timeline;
 
   // ---------------------------------------------------------------------------
   // Model switches
   // ---------------------------------------------------------------------------
-  // While 0, the raw path and playback registers and the test-memory and
-  // history windows are expected to complete with PSLVERR. Set it to 1 when the
-  // raw path is built. The raw-path model then checks its registers, windows,
-  // status bits and header flags, and playback still completes with PSLVERR.
+  // While 0, the raw-path registers and the history windows are expected to
+  // complete with PSLVERR. Set to 1, the raw-path model checks its registers,
+  // windows, status bits and header flags. Playback and the test memory are
+  // always modelled and expected to work.
   localparam bit RAW_PATH_BUILT = 1'b1;
 
   // Cycles in which a status bit, counter or crossing number may still show
@@ -73,6 +74,9 @@ package btp_ref_pkg;
   localparam logic [19:0] A_LUT = 20'h40000;
   localparam logic [19:0] A_TEST_MEM = 20'h80000;
   localparam logic [19:0] A_RAW_MEM = 20'hA0000;
+  localparam logic [19:0] A_TEST_BEAT = 20'h00040;
+  localparam logic [19:0] A_TEST_XING = 20'h00200;
+  localparam logic [19:0] A_TEST_END = A_TEST_MEM + A_TEST_XING * TEST_XINGS;
 
   localparam logic [31:0] ID_VALUE = 32'h4254_5047;
   localparam logic [31:0] BUILD_VALUE = {
@@ -91,6 +95,14 @@ package btp_ref_pkg;
   localparam int unsigned ST_MISALIGNED = 8;
   localparam int unsigned ST_INPUT_ERROR = 9;
   localparam int unsigned ST_CMD_ERROR = 10;
+  localparam int unsigned ST_PLAYBACK = 18;
+  localparam int unsigned ST_PLAYBACK_ARMED = 19;
+
+  // Playback
+  localparam int unsigned H_PLAYBACK = 10;
+  localparam int unsigned TEST_ACCESS_MAX = 4;
+  localparam int unsigned PLAY_CMD_LEAD = 2;
+  localparam int unsigned PULSE_STATUS_LEAD = 2;
 
   typedef enum {
     REG_NONE,
@@ -109,7 +121,9 @@ package btp_ref_pkg;
     REG_COUNTER,
     REG_RAW_PATH,
     REG_RAW_MEM,
-    REG_PLAYBACK,
+    REG_PLAYBACK_CFG,
+    REG_PLAYBACK_CMD,
+    REG_TEST_MEM,
     REG_CH_CFG,
     REG_COEF,
     REG_LUT,
@@ -149,7 +163,8 @@ package btp_ref_pkg;
         A_READOUT_CFG, A_FREEZE_CFG, A_FREEZE_CMD, A_EVENT_NUM, A_OVERFLOW_COUNT, A_RAW_POS,
             A_SPY_POS:
         d.kind = REG_RAW_PATH;
-        A_PLAYBACK_CFG, A_PLAYBACK_CMD: d.kind = REG_PLAYBACK;
+        A_PLAYBACK_CFG: d.kind = REG_PLAYBACK_CFG;
+        A_PLAYBACK_CMD: d.kind = REG_PLAYBACK_CMD;
         default: begin
           if (addr >= A_LANE_CONST0 && addr < A_LANE_CONST0 + 4 * NUM_LANES) begin
             d.kind  = REG_LANE_CONST;
@@ -176,8 +191,12 @@ package btp_ref_pkg;
       if (d.index < NUM_CHANNELS) d.kind = REG_LUT;
     end else if (addr >= A_RAW_MEM) begin
       d.kind = REG_RAW_MEM;
-    end else if (addr >= A_TEST_MEM) begin
-      d.kind = REG_PLAYBACK;
+    end else if (addr >= A_TEST_MEM && addr < A_TEST_END) begin
+      // index: crossing, bank: beat, tap: word
+      d.index = (addr - A_TEST_MEM) / A_TEST_XING;
+      d.bank  = ((addr - A_TEST_MEM) % A_TEST_XING) / A_TEST_BEAT;
+      d.tap   = (addr % A_TEST_BEAT) / 4;
+      if (d.bank < BEATS && d.tap < TEST_WORDS) d.kind = REG_TEST_MEM;
     end
     return d;
   endfunction
@@ -348,6 +367,8 @@ package btp_ref_pkg;
     bit warm_flag;
     bit sat_flag;
     bit sat_unsure;
+    bit played;
+    int unsigned test_xing;
     logic [LANE_MODE_W-1:0] lane_mode[NUM_LANES];
     logic [LANE_CONST_W-1:0] lane_const[NUM_LANES];
 
@@ -360,6 +381,8 @@ package btp_ref_pkg;
       warm_flag = 0;
       sat_flag = 0;
       sat_unsure = 0;
+      played = 0;
+      test_xing = 0;
       foreach (enabled[c]) begin
         enabled[c] = 0;
         energy[c] = '0;
@@ -455,6 +478,31 @@ package btp_ref_pkg;
     btp_ref_sticky fl_cmd_error;
     btp_ref_counter counters[5];
 
+    // Playback
+    typedef enum {
+      PLAY_IDLE,
+      PLAY_STARTING,
+      PLAY_RUNNING
+    } play_state_e;
+
+    logic [31:0] test_mem[TEST_XINGS][BEATS][TEST_WORDS];
+    bit test_known[TEST_XINGS][BEATS][TEST_WORDS];
+    int unsigned play_xings;
+    bit play_loop;
+    play_state_e play_state;
+    bit play_armed;
+    longint unsigned play_start_after;
+    bit play_stopping;
+    longint unsigned play_stop_after;
+    int unsigned run_length;
+    bit run_loop;
+    int unsigned run_index;
+    btp_ref_xing current_xing;
+    btp_raw_timeline st_playback;
+    btp_raw_timeline st_armed;
+    longint unsigned runs_started;
+    longint unsigned played_xings;
+
     // Pipeline and lanes
     btp_ref_xing xings[$];
     btp_ref_xing by_number[int unsigned];
@@ -509,6 +557,18 @@ package btp_ref_pkg;
         window_sat[c][i] = 0;
       end
       foreach (xing_seen[i]) xing_seen[i] = 0;
+      foreach (test_mem[x, k, w]) begin
+        test_mem[x][k][w]   = 'x;
+        test_known[x][k][w] = 0;
+      end
+      st_playback = new(0);
+      st_armed = new(0);
+      runs_started = 0;
+      played_xings = 0;
+      play_state = PLAY_IDLE;
+      play_armed = 0;
+      play_stopping = 0;
+      current_xing = null;
       locked = 0;
       phase = 0;
       resync_pending = 0;
@@ -557,6 +617,8 @@ package btp_ref_pkg;
       end
       orbit_len = ORBIT_DEFAULT;
       bcr_offset = 0;
+      play_xings = 0;
+      play_loop = 0;
       bank = 0;
       swap_pending = 0;
       st_bank.set(cycle, 0);
@@ -585,6 +647,16 @@ package btp_ref_pkg;
       end
       foreach (prbs[l]) begin
         prbs[l] = '1;
+      end
+      current_xing = null;
+      play_state = PLAY_IDLE;
+      play_armed = 0;
+      play_stopping = 0;
+      if (st_playback != null) begin
+        st_playback.set(cycle, 0, 0);
+        st_playback.set(cycle + 1, 0);
+        st_armed.set(cycle, 0, 0);
+        st_armed.set(cycle + 1, 0);
       end
     endfunction
 
@@ -644,6 +716,7 @@ package btp_ref_pkg;
     function void step(longint unsigned cycle, btp_port_sample_t in);
       int unsigned orbit_before;
       int unsigned offset_before;
+      btp_port_sample_t beat_in;
       now = cycle;
       rst_history[cycle] = in.rst_n;
       if (rst_history.size() > 64) rst_history.delete(cycle - 64);
@@ -683,11 +756,113 @@ package btp_ref_pkg;
       end
 
       step_timer(cycle, in, orbit_before, offset_before);
-      foreach (xings[i]) step_xing(cycle, xings[i], in);
+      beat_in = played_beat(cycle, in);
+      foreach (xings[i]) step_xing(cycle, xings[i], beat_in);
       retire_xings(cycle);
       prune(cycle);
       raw_facts.mask = mask;
-      if (RAW_PATH_BUILT) raw.step(cycle, in, raw_facts);
+      if (RAW_PATH_BUILT) raw.step(cycle, beat_in, raw_facts);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Playback
+    // -------------------------------------------------------------------------
+    // Port sample with the beat of a played crossing in place of the ADC beat.
+    // Timer and input errors keep using the ports.
+    local function btp_port_sample_t played_beat(longint unsigned cycle, btp_port_sample_t in);
+      btp_port_sample_t out;
+      int unsigned k;
+      out = in;
+      if (current_xing == null || !current_xing.played || cycle - current_xing.t0 > LAST_BEAT)
+        return out;
+      k = int'(cycle - current_xing.t0);
+      out.adc_valid = 1'b1;
+      for (int w = 0; w < TEST_WORDS; w++) begin
+        if (!test_known[current_xing.test_xing][k][w])
+          report($sformatf(
+                 "cycle %0d: crossing %0d plays test-memory crossing %0d beat %0d word %0d, never written",
+                 cycle,
+                 current_xing.number,
+                 current_xing.test_xing,
+                 k,
+                 w
+                 ));
+        out.adc_data[32*w+:32] = test_mem[current_xing.test_xing][k][w];
+      end
+      return out;
+    endfunction
+
+    // Run rules at the start of crossing x in cycle t0
+    local function void play_crossing(longint unsigned t0, btp_ref_xing x);
+      if (play_state == PLAY_STARTING && t0 >= play_start_after) begin
+        play_state = PLAY_RUNNING;
+        run_index  = 0;
+        runs_started++;
+      end
+      if (play_state != PLAY_RUNNING) return;
+      if ((play_stopping && t0 >= play_stop_after) || (!run_loop && run_index >= run_length)) begin
+        play_state = PLAY_IDLE;
+        play_stopping = 0;
+        st_playback.set(t0 + 1, 0);
+        return;
+      end
+      x.played = 1;
+      x.test_xing = run_loop ? run_index % run_length : run_index;
+      run_index++;
+      played_xings++;
+      if (trace)
+        $display("MODEL TRACE: cycle %0d: crossing %0d plays test crossing %0d", t0, x.number,
+                 x.test_xing);
+    endfunction
+
+    // Start request of a START write (after = c + 2) or a test pulse (after = T(t) + 1)
+    local function void play_request(longint unsigned after, longint unsigned status_from);
+      play_state = PLAY_STARTING;
+      play_start_after = after;
+      play_stopping = 0;
+      run_length = play_xings + 1;
+      run_loop = play_loop;
+      st_playback.set(status_from, 1);
+    endfunction
+
+    local function void play_command(longint unsigned cycle, logic [31:0] w);
+      if (w[2]) begin
+        if (play_state != PLAY_IDLE && !play_stopping) begin
+          play_stopping   = 1;
+          play_stop_after = cycle + PLAY_CMD_LEAD;
+        end
+        play_armed = 0;
+        st_armed.set(cycle + 1, 0);
+        return;
+      end
+      if (w[1] && play_state == PLAY_IDLE) play_request(cycle + PLAY_CMD_LEAD, cycle + 1);
+      if (w[0]) begin
+        play_armed = 1;
+        st_armed.set(cycle + 1, 1);
+      end
+    endfunction
+
+    // The clear of PLAYBACK_ARMED by a pulse has no stated cycle, so reads of
+    // the two cycles after the pulse may see either value.
+    local function void play_pulse(longint unsigned cycle);
+      if (!play_armed || play_state != PLAY_IDLE) return;
+      play_armed = 0;
+      st_armed.set(cycle + 1, 0, 0);
+      st_armed.set(cycle + 3, 0);
+      play_request(cycle + 1, cycle + PULSE_STATUS_LEAD);
+    endfunction
+
+    function bit playback_running();
+      return play_state != PLAY_IDLE;
+    endfunction
+
+    function bit playback_armed();
+      return play_armed;
+    endfunction
+
+    function void set_test_word(int unsigned x, int unsigned k, int unsigned w, logic [31:0] value);
+      test_mem[x][k][w]   = value;
+      test_known[x][k][w] = 1;
     endfunction
 
     local function void prune(longint unsigned cycle);
@@ -768,7 +943,7 @@ package btp_ref_pkg;
         else if (in.cmd_l1a) begin
           counters[4].increment(cycle);
           raw_facts.accept = 1;
-        end
+        end else if (in.cmd_test_pulse) play_pulse(cycle);
       end
       if (cmd_error) begin
         counters[2].increment(cycle);
@@ -827,6 +1002,8 @@ package btp_ref_pkg;
         st_xing.set(cycle, number);
         xing_count++;
         x = new(cycle, number, xing_count % DELAY_XINGS);
+        play_crossing(cycle, x);
+        current_xing = x;
         xings.push_back(x);
         by_number[number] = x;
         xing_t0[number]   = cycle;
@@ -1088,6 +1265,7 @@ package btp_ref_pkg;
             header[31:20] = XING_W'(x.number);
             header[19:18] = x.lane_mode[l];
             header[17:16] = 2'(l);
+            header[H_PLAYBACK] = x.played;
             header[9] = x.bank;
             header_care[9] = x.bank_care;
             header[8] = x.warm_flag;
@@ -1245,6 +1423,7 @@ package btp_ref_pkg;
       bit check_data;
       int unsigned tracked[$];
       longint unsigned first;
+      longint value;
 
       if (!seen_apb_reset) return;
       first = apb_open ? apb_setup_cycle + 1 : cycle;
@@ -1278,6 +1457,8 @@ package btp_ref_pkg;
               $sformatf(
               "cycle %0d: LUT access at %h took %0d cycles", cycle, in.apb_addr, cycle - first + 1
               ));
+      end else if (in.apb_addr >= A_TEST_MEM && in.apb_addr < A_RAW_MEM) begin
+        // Checked below for accesses that complete normally
       end else if (cycle != first) begin
         report($sformatf(
                "cycle %0d: register access at %h took %0d cycles",
@@ -1334,6 +1515,11 @@ package btp_ref_pkg;
             care[17:16] = '0;
           end
           if ($isunknown(flag)) care[ST_CMD_ERROR] = 0;
+          expected[ST_PLAYBACK] = 1'(st_playback.latest());
+          if (!st_playback.steady(cycle, cycle, value)) care[ST_PLAYBACK] = 0;
+          else expected[ST_PLAYBACK] = 1'(value);
+          if (!st_armed.steady(cycle, cycle, value)) care[ST_PLAYBACK_ARMED] = 0;
+          else expected[ST_PLAYBACK_ARMED] = 1'(value);
         end
         REG_BANK_SWAP:  expected = '0;
         REG_ORBIT_LEN: begin
@@ -1379,7 +1565,36 @@ package btp_ref_pkg;
             care = '0;
           end
         end
-        REG_PLAYBACK:   expected_error = 1'b1;
+        REG_PLAYBACK_CFG: expected = {23'd0, play_loop, 3'd0, 5'(play_xings)};
+        REG_PLAYBACK_CMD: expected = '0;
+        REG_TEST_MEM: begin
+          bit all_low;
+          bit all_high;
+          bit run_known;
+          all_low  = 1;
+          all_high = 1;
+          for (longint unsigned t = first - 1; t <= cycle; t++) begin
+            if (rst_history.exists(t)) begin
+              if (rst_history[t]) all_low = 0;
+              else all_high = 0;
+            end
+          end
+          run_known = st_playback.steady(first, first, value);
+          expected  = test_mem[d.index][d.bank][d.tap];
+          if (!test_known[d.index][d.bank][d.tap]) care = '0;
+          if (all_low || (run_known && value != 0)) expected_error = 1'b1;
+          else if (!all_high || !run_known) begin
+            error_care = 1'b0;
+            care = '0;
+          end
+          if (!expected_error && error_care && cycle > first + TEST_ACCESS_MAX)
+            report($sformatf(
+                   "cycle %0d: test-memory access at %h took %0d cycles",
+                   cycle,
+                   in.apb_addr,
+                   cycle - first + 1
+                   ));
+        end
         REG_RAW_PATH, REG_RAW_MEM: begin
           if (RAW_PATH_BUILT) begin
             error_care = 1'b0;
@@ -1463,6 +1678,18 @@ package btp_ref_pkg;
           scale[d.index] = w[23:20];
         end
         REG_COEF: coef[d.bank][d.index][d.tap] = int'($signed(w[COEF_W-1:0]));
+        REG_PLAYBACK_CFG: begin
+          play_xings = w[4:0];
+          play_loop  = w[8];
+        end
+        REG_PLAYBACK_CMD: play_command(cycle, w);
+        REG_TEST_MEM: begin
+          logic [31:0] old_value;
+          old_value = test_mem[d.index][d.bank][d.tap];
+          test_mem[d.index][d.bank][d.tap] = w;
+          if (!error_known && old_value !== w) test_known[d.index][d.bank][d.tap] = 0;
+          else if (error_known) test_known[d.index][d.bank][d.tap] = 1;
+        end
         REG_LUT: begin
           int unsigned key;
           lut_write_t record;
