@@ -133,12 +133,14 @@ task automatic test_apb();
   expect_slverr(REG_RAW_MEM, 0);
   expect_slverr(REG_SPY_MEM, 0);
 
-  // Playback and the test memory are not built
-  expect_slverr(REG_PLAYBACK_CFG, 0);
-  expect_slverr(REG_PLAYBACK_CFG, 1, 1);
-  expect_slverr(REG_PLAYBACK_CMD, 1, 1);
-  expect_slverr(REG_TEST_MEM, 0);
-  expect_slverr(REG_TEST_MEM, 1, 1);
+  // Playback registers and one test-memory word
+  apb.write_ok(REG_PLAYBACK_CFG, 32'h0000_0105);
+  expect_read(REG_PLAYBACK_CFG, 32'h0000_0105);
+  apb.write_ok(REG_PLAYBACK_CFG, 32'h0);
+  expect_read(REG_PLAYBACK_CMD, 0);
+  apb.write_ok(REG_TEST_MEM + 20'h4, 32'hC0DE_5A5A);
+  expect_read(REG_TEST_MEM + 20'h4, 32'hC0DE_5A5A);
+  expect_slverr(REG_TEST_MEM + 20'h30, 0);
 
   // W1C, WO, RC
   setup_channels(1, adc.baseline, 9, 0);

@@ -196,6 +196,10 @@ endfunction
 `include "btp_test_raw_resync.svh"
 `include "btp_test_raw_resets.svh"
 `include "btp_test_raw_load.svh"
+`include "btp_test_play_common.svh"
+`include "btp_test_playback.svh"
+`include "btp_test_raw_resync_shift.svh"
+`include "btp_test_playback_resets.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -224,6 +228,9 @@ string test_names[$] = '{
     "raw_queue",
     "raw_resync",
     "raw_resets",
+    "playback",
+    "raw_resync_shift",
+    "playback_resets",
     "raw_load"
 };
 
@@ -256,6 +263,9 @@ task automatic run_test(string name);
     "raw_resync":  test_raw_resync();
     "raw_resets":  test_raw_resets();
     "raw_load":    test_raw_load();
+    "playback":    test_playback();
+    "raw_resync_shift": test_raw_resync_shift();
+    "playback_resets": test_playback_resets();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
