@@ -111,6 +111,84 @@ task automatic play_arm_case(int delta, bit expect_run);
   end
 endtask
 
+// Energies of a played run against the same crossings sent by the ADC. Crossings
+// before `from` are left out, because the filter window and the peak decision
+// still hold the different crossings before the sequence.
+task automatic play_compare_live(btp_xing_data_t memory[$], int unsigned count,
+                                 int unsigned from);
+  longint unsigned mark;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned target;
+  longint unsigned live_t0;
+  int unsigned compared;
+  int unsigned nonzero;
+
+  play_config(count, 0);
+  mark = cycle;
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(count + 2);
+  wait_cycles(X_FRAME_BEAT0 + PHASES);
+  if (!play_span(mark, first, last)) begin
+    expect_true(0, "run for the comparison with the ADC played nothing");
+    return;
+  end
+
+  @(adc.xing_start);
+  target = adc.crossings_sent + adc.xing_queue.size() + 1;
+  for (int i = 0; i < count; i++) adc.queue_crossing(memory[i]);
+  while (adc.crossings_sent < target) @(adc.xing_start);
+  live_t0 = adc.last_t0;
+  wait_crossings(count + 1);
+  wait_cycles(X_FRAME_BEAT0 + PHASES);
+
+  compared = 0;
+  nonzero  = 0;
+  for (int i = from; i < count; i++) begin
+    btp_frame_t played;
+    btp_frame_t live;
+    bit have_played;
+    bit have_live;
+    have_played = 0;
+    have_live   = 0;
+    foreach (mon.frames[j]) begin
+      if (mon.frames[j].lane != 0) continue;
+      if (mon.frames[j].cycle == first + PHASES * i + X_FRAME_BEAT0) begin
+        played = mon.frames[j];
+        have_played = 1;
+      end
+      if (mon.frames[j].cycle == live_t0 + PHASES * i + X_FRAME_BEAT0) begin
+        live = mon.frames[j];
+        have_live = 1;
+      end
+    end
+    if (!have_played || !have_live) begin
+      expect_true(0, $sformatf("crossing %0d of the sequence: played or live frame missing", i));
+      continue;
+    end
+    expect_true(played.header[PLAY_HEADER_BIT] && !live.header[PLAY_HEADER_BIT], $sformatf(
+                "crossing %0d of the sequence: PLAYBACK flags %b (played) and %b (live)",
+                i,
+                played.header[PLAY_HEADER_BIT],
+                live.header[PLAY_HEADER_BIT]
+                ));
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      compared++;
+      if (live.energy[c] != 0) nonzero++;
+      expect_true(played.energy[c] === live.energy[c], $sformatf(
+                  "crossing %0d of the sequence, channel %0d: played energy %0d, live %0d",
+                  i,
+                  c,
+                  played.energy[c],
+                  live.energy[c]
+                  ));
+    end
+  end
+  expect_true(nonzero != 0, "no non-zero energy in the played and live comparison");
+  $display("PLAYBACK compared %0d energies with the live crossings, %0d non-zero", compared,
+           nonzero);
+endtask
+
 task automatic test_playback();
   bit [NUM_CHANNELS-1:0] channels;
   btp_xing_data_t memory[$];
@@ -226,6 +304,9 @@ task automatic test_playback();
 
   // Nothing changed by the refused accesses
   play_read_back(5, 1);
+
+  // Played crossings give the energies of the same crossings from the ADC
+  play_compare_live(memory, 22, 6);
 
   // Once run with the settings taken at the start, later write ignored
   mark = cycle;
