@@ -238,11 +238,18 @@ module btp_spy_history
   // ---------------------------------------------------------------------------
   // Write register (x = 14 + s)
   // ---------------------------------------------------------------------------
+  // A word of zeros is not written, because its map bit already makes it read
+  // as zero. Every word whose channels are all masked is such a word.
   spy_word_t                  word_in;
+  logic                       word_nonzero;
   logic                       write_q;
+  logic                       skip_q;
   logic                       data_clk;
+  logic                       slot_clk;
   logic      [SPY_ADDR_W-1:0] write_addr_q;
   spy_word_t                  write_data_q;
+  logic      [ SPY_POS_W-1:0] slot_pos_q;
+  logic      [   SCHED_W-1:0] slot_sched_q;
 
   always_comb begin
     for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
@@ -252,23 +259,69 @@ module btp_spy_history
     end
   end
 
+  assign word_nonzero = |word_in;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_q <= 1'b0;
+      skip_q  <= 1'b0;
     end else begin
-      write_q <= capture;
+      write_q <= capture && word_nonzero;
+      skip_q  <= capture && !word_nonzero;
     end
   end
 
   btp_clock_gate u_data_gate (
       .clk      (clk),
-      .enable   (capture),
+      .enable   (capture && word_nonzero),
       .gated_clk(data_clk)
   );
 
   always_ff @(posedge data_clk) begin
     write_addr_q <= sched_start ? start_base : base_q + SPY_ADDR_W'(sched);
     write_data_q <= word_in;
+  end
+
+  btp_clock_gate u_slot_gate (
+      .clk      (clk),
+      .enable   (capture),
+      .gated_clk(slot_clk)
+  );
+
+  always_ff @(posedge slot_clk) begin
+    slot_pos_q   <= sched_start ? start_seq[SPY_POS_W-1:0] : write_seq_q[SPY_POS_W-1:0];
+    slot_sched_q <= sched;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word map
+  // ---------------------------------------------------------------------------
+  // One bit per word, set when the word is written and cleared when it is
+  // skipped. Each ring position has its own gated row.
+  logic                                     map_write;
+  logic [SPY_XINGS-1:0][SCHED_CYCLES-1:0] map_rows;
+
+  assign map_write = write_q || skip_q;
+
+  for (genvar row = 0; row < SPY_XINGS; row++) begin : g_map_row
+    logic                    row_clk;
+    logic [SCHED_CYCLES-1:0] row_q;
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (!rst_n || (map_write && (slot_pos_q == SPY_POS_W'(row)))),
+        .gated_clk(row_clk)
+    );
+
+    always_ff @(posedge row_clk) begin
+      if (!rst_n) begin
+        row_q <= '0;
+      end else begin
+        row_q[slot_sched_q] <= write_q;
+      end
+    end
+
+    assign map_rows[row] = row_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -285,6 +338,8 @@ module btp_spy_history
   logic                          address_clk;
   logic         [SPY_ADDR_W-1:0] access_word_q;
   logic         [PORT_SEL_W-1:0] access_port_q;
+  logic         [ SPY_POS_W-1:0] access_pos_q;
+  logic         [   SCHED_W-1:0] access_sched_q;
   logic                          access_half_q;
   logic                          access_in_range_q;
 
@@ -319,6 +374,8 @@ module btp_spy_history
         access_fields.pos
     ) + SPY_ADDR_W'(CHANNEL_SCHED[access_fields.channel]);
     access_port_q <= CHANNEL_PORT[access_fields.channel];
+    access_pos_q <= access_fields.pos;
+    access_sched_q <= CHANNEL_SCHED[access_fields.channel];
     access_half_q <= access_fields.half;
     access_in_range_q <= (32'(access_fields.channel) < NUM_CHANNELS);
   end
@@ -344,6 +401,20 @@ module btp_spy_history
       .write_data(write_data_q),
       .read_data (sram_data)
   );
+
+  // Map bit of the word read
+  logic map_clk;
+  logic map_bit_q;
+
+  btp_clock_gate u_map_bit_gate (
+      .clk      (clk),
+      .enable   (access_grant),
+      .gated_clk(map_clk)
+  );
+
+  always_ff @(posedge map_clk) begin
+    map_bit_q <= map_rows[access_pos_q][access_sched_q];
+  end
 
   // ---------------------------------------------------------------------------
   // APB read data
@@ -372,7 +443,7 @@ module btp_spy_history
   );
 
   always_ff @(posedge access_data_clk) begin
-    access_rdata_q <= access_in_range_q ? access_selected : '0;
+    access_rdata_q <= (access_in_range_q && map_bit_q) ? access_selected : '0;
   end
 
   assign access_ack   = access_ack_q;

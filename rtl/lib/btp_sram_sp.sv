@@ -18,14 +18,6 @@ module btp_sram_sp #(
   // Read data is valid only in the cycle after a read access, as on the
   // macros, whose outputs are undefined after a cycle without chip enable.
 
-  logic ram_clk;
-
-  btp_clock_gate u_gate (
-    .clk      (clk),
-    .enable   (chip_en),
-    .gated_clk(ram_clk)
-  );
-
 `ifdef BTP_ASAP7
   // Macro choice by shape: byte-wide arrays on 512x8, shallow wide arrays on
   // 128x64, the rest on 2048x39.
@@ -50,19 +42,38 @@ module btp_sram_sp #(
     assign write_wide = (COLS * TILE_WIDTH)'(write_data);
     assign tile_addr  = TILE_ADDR_W'(addr);
 
-    always_ff @(posedge ram_clk) begin
+    // Row select of the last access
+    logic select_clk;
+
+    btp_clock_gate u_select_gate (
+      .clk      (clk),
+      .enable   (chip_en),
+      .gated_clk(select_clk)
+    );
+
+    always_ff @(posedge select_clk) begin
       row_sel_q <= row_sel;
     end
 
+    // The macro Liberty charges power on every clock edge, whatever ce_in
+    // says, so each tile row gets its own gate and only the row accessed is
+    // clocked.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
+      logic row_clk;
 
       assign row_en = (row_sel == ROW_W'(row));
+
+      btp_clock_gate u_row_gate (
+        .clk      (clk),
+        .enable   (chip_en && row_en),
+        .gated_clk(row_clk)
+      );
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (MACRO == 0) begin : g_512x8
           fakeram_512x8 u_macro (
-            .clk    (ram_clk),
+            .clk    (row_clk),
             .ce_in  (row_en),
             .we_in  (write_en),
             .addr_in(tile_addr),
@@ -71,7 +82,7 @@ module btp_sram_sp #(
           );
         end else if (MACRO == 1) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk    (ram_clk),
+            .clk    (row_clk),
             .ce_in  (row_en),
             .we_in  (write_en),
             .addr_in(tile_addr),
@@ -80,7 +91,7 @@ module btp_sram_sp #(
           );
         end else begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (ram_clk),
+            .clk    (row_clk),
             .ce_in  (row_en),
             .we_in  (write_en),
             .addr_in(tile_addr),
@@ -93,7 +104,14 @@ module btp_sram_sp #(
 
     assign read_data = WIDTH'(tile_data[row_sel_q]);
   end else begin : g_flops
-    logic [WIDTH-1:0] mem [DEPTH];
+    logic             ram_clk;
+    logic [WIDTH-1:0] mem     [DEPTH];
+
+    btp_clock_gate u_gate (
+      .clk      (clk),
+      .enable   (chip_en),
+      .gated_clk(ram_clk)
+    );
 
     always_ff @(posedge ram_clk) begin
       if (write_en) begin
@@ -105,7 +123,14 @@ module btp_sram_sp #(
   end
 `else
   // Behavioural model
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic             ram_clk;
+  logic [WIDTH-1:0] mem     [DEPTH];
+
+  btp_clock_gate u_gate (
+    .clk      (clk),
+    .enable   (chip_en),
+    .gated_clk(ram_clk)
+  );
 
   always_ff @(posedge ram_clk) begin
     if (write_en) begin

@@ -1,0 +1,29 @@
+// =============================================================================
+// btp_macro_pkg.sv : backdoor load of the RAM macro models
+// =============================================================================
+
+package btp_macro_pkg;
+
+  localparam int unsigned MAX_WIDTH = 64;
+
+  typedef logic [MAX_WIDTH-1:0] word_t;
+
+  // Words waiting for their macro, by instance path
+  word_t images[string][int unsigned];
+  event  load;
+
+  // Instance path without escapes, so that RTL and netlist names compare
+  function automatic string path_key(input string path);
+    string key;
+    key = "";
+    for (int i = 0; i < path.len(); i++) begin
+      if (path[i] != "\\" && path[i] != " ") key = {key, string'(path[i])};
+    end
+    return key;
+  endfunction
+
+  function automatic void store(input string path, input int unsigned address, input word_t value);
+    images[path_key(path)][address] = value;
+  endfunction
+
+endpackage

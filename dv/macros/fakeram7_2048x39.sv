@@ -1,0 +1,48 @@
+// =============================================================================
+// fakeram7_2048x39.sv : simulation model of the ASAP7 2048 x 39 RAM macro
+// =============================================================================
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  localparam int unsigned DEPTH = 2048;
+  localparam int unsigned WIDTH = 39;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // Read data is defined only after a read access. The macro has no write
+  // mask and no read-through, so a write or an edge without ce_in leaves the
+  // output unknown.
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+  // Backdoor load
+  initial begin
+    string key;
+    key = btp_macro_pkg::path_key($sformatf("%m"));
+    forever begin
+      @(btp_macro_pkg::load);
+      if (btp_macro_pkg::images.exists(key)) begin
+        foreach (btp_macro_pkg::images[key][address]) begin
+          mem[address] = WIDTH'(btp_macro_pkg::images[key][address]);
+        end
+        btp_macro_pkg::images.delete(key);
+      end
+    end
+  end
+
+endmodule
