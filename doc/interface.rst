@@ -469,8 +469,15 @@ Spy history
 The spy history keeps, for the last 128 processed crossings, both FIR outputs
 of every channel after its scale shift (an arithmetic right shift by
 ``SCALE``), saturated to 16 bits signed, and the channel's energy. A masked
-channel records zeros. The spy history is cleared by nothing and holds
-undefined data until it has recorded.
+channel records zeros.
+
+A crossing is stored as 11 words, one per schedule cycle, and each word holds
+the channels that complete in its cycle. A word whose values are all zero is
+not written, which includes every word whose channels are all masked. Each word
+has a map bit. It is set when the word is written and cleared when the word is
+skipped, and a word whose map bit is clear reads as zero. ``rst_n`` clears the
+whole map, so the spy history reads as zero until it has recorded. An unfreeze
+keeps the map.
 
 Freeze
 ------

@@ -27,7 +27,15 @@ module btp_history_checker
     input logic                  raw_req,
     input logic                  raw_ack,
     input logic                  spy_req,
-    input logic                  spy_ack
+    input logic                  spy_ack,
+
+    // Spy writes
+    input logic                                  spy_capture,
+    input logic                                  spy_write,
+    input logic [ENERGY_PORTS-1:0]               spy_we,
+    input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
+    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
+    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd
 );
 
   localparam int unsigned ACK_BOUND = 12;
@@ -97,6 +105,29 @@ module btp_history_checker
 
   a_spy_frozen_held :
   assert property (spy_frozen && !spy_release_q |=> spy_frozen);
+
+  // ---------------------------------------------------------------------------
+  // Spy words
+  // ---------------------------------------------------------------------------
+  // A word that carries only zeros, as every word of masked channels does,
+  // must not reach the RAM. Any other captured word is written.
+  logic spy_word_nonzero;
+
+  always_comb begin
+    spy_word_nonzero = 1'b0;
+    for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+      if (spy_we[port] && ((spy_energy[port] != '0) || (spy_even[port] != '0)
+                           || (spy_odd[port] != '0))) begin
+        spy_word_nonzero = 1'b1;
+      end
+    end
+  end
+
+  a_spy_no_zero_write :
+  assert property (spy_write |-> $past(spy_capture && spy_word_nonzero));
+
+  a_spy_nonzero_written :
+  assert property (spy_capture && spy_word_nonzero |=> spy_write);
 
   // ---------------------------------------------------------------------------
   // Recorded range
@@ -195,5 +226,11 @@ bind btp_history btp_history_checker u_checker (
     .raw_req     (raw_access.req),
     .raw_ack     (raw_access.ack),
     .spy_req     (spy_access.req),
-    .spy_ack     (spy_access.ack)
+    .spy_ack     (spy_access.ack),
+    .spy_capture (u_spy.capture),
+    .spy_write   (u_spy.write_q),
+    .spy_we      (spy.we),
+    .spy_energy  (spy.energy),
+    .spy_even    (spy.spy_even),
+    .spy_odd     (spy.spy_odd)
 );
