@@ -1,37 +1,70 @@
 # =============================================================================
-# Makefile : lint, elaboration, tests, mutants and synthesis
+# Makefile : lint, elaboration, tests, coverage, mutants and synthesis
 # =============================================================================
 
-BUILDS      ?= large small
-BUILD_DIR   ?= build
-JOBS        ?= $(shell nproc)
-SEED        ?= 1
-PYTHON      ?= python3
-SIM_CFLAGS  ?= -O1
+BUILDS         ?= large small
+BUILD_DIR      ?= build
+JOBS           ?= $(shell nproc)
+SEED           ?= 1
+PYTHON         ?= python3
+SIM_CFLAGS     ?= -O1
+VERILATOR_JOBS ?= 4
+SIM_BUILD_JOBS ?= 3
+COVERAGE       ?= 0
 
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 
-RTL_LIST_large := rtl/btp_large.f
-RTL_LIST_small := rtl/btp_small.f
-SVA_LIST       := rtl/btp_sva.f
-TB_LIST        := dv/tb/btp_tb.f
-FIR_TB_LIST    := dv/fir_tb/btp_fir_tb.f
+RTL_LIST_large  := rtl/btp_large.f
+RTL_LIST_small  := rtl/btp_small.f
+SVA_LIST        := rtl/btp_sva.f
+TB_LIST         := dv/tb/btp_tb.f
+FIR_TB_LIST     := dv/fir_tb/btp_fir_tb.f
 READOUT_TB_LIST := dv/readout_tb/btp_readout_tb.f
+SIM_SOURCES     := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
-VERILATOR_SIM_FLAGS := --binary --timing --assert -j 4 -Wno-fatal \
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
                        --x-initial unique --x-assign unique \
                        -O2 --output-split 20000 -CFLAGS $(SIM_CFLAGS)
+COVERAGE_FLAGS      := --coverage-line --coverage-user dv/tb/btp_coverage.vlt
+
+# Coverage builds live beside the plain ones, under a cov_ prefix
+SIM_PREFIX := $(if $(filter 1,$(COVERAGE)),cov_,)
 
 # -----------------------------------------------------------------------------
 # Top-level targets
 # -----------------------------------------------------------------------------
-.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw synth power readout-rate test-raw-load clean
+.PHONY: all ci lint elab binaries vectors test test-one coverage coverage-report \
+        mutants mutants-draw synth power readout-rate test-raw-load clean
 
 all: lint elab test
 
-ci: lint elab test mutants
+# Every step runs even after a failure, and the times go to ci_times.txt. The
+# suite runs once, on the coverage builds, and gives both the test results and
+# the coverage data.
+CI_STEPS ?= lint elab test coverage formal mutants
+CI_MAKE_test     := test COVERAGE=1
+CI_MAKE_coverage := coverage-report
+
+ci:
+	@mkdir -p $(BUILD_DIR)
+	@rm -f $(BUILD_DIR)/ci_times.txt
+	@status=0; \
+	for step in $(CI_STEPS); do \
+	  case $$step in \
+	    test) goals="$(CI_MAKE_test)" ;; \
+	    coverage) goals="$(CI_MAKE_coverage)" ;; \
+	    *) goals=$$step ;; \
+	  esac; \
+	  echo "=== $$step: make $$goals"; \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$goals; then result=passed; else result=FAILED; status=1; fi; \
+	  printf '%-10s %-7s %6d s\n' $$step $$result $$(( $$(date +%s) - start )) \
+	    >> $(BUILD_DIR)/ci_times.txt; \
+	done; \
+	echo; echo "=== CI summary"; cat $(BUILD_DIR)/ci_times.txt; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Lint
@@ -58,26 +91,33 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Simulation builds
 # -----------------------------------------------------------------------------
-$(BUILD_DIR)/%/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
-	@mkdir -p $(BUILD_DIR)/$*
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module btp_tb -Idv/tests/cases \
-	  -f $(RTL_LIST_$*) -f $(SVA_LIST) -f $(TB_LIST) \
-	  --Mdir $(BUILD_DIR)/$*/obj -o Vbtp_tb > $(BUILD_DIR)/$*/build.log 2>&1 \
-	  || (tail -n 40 $(BUILD_DIR)/$*/build.log; exit 1)
+# $(1) is the object directory prefix and $(2) the extra Verilator flags
+define sim_rules
+$$(BUILD_DIR)/%/$(1)obj/Vbtp_tb: $$(SIM_SOURCES)
+	@mkdir -p $$(BUILD_DIR)/$$*
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_tb -Idv/tests/cases \
+	  -f $$(RTL_LIST_$$*) -f $$(SVA_LIST) -f $$(TB_LIST) \
+	  --Mdir $$(BUILD_DIR)/$$*/$(1)obj -o Vbtp_tb > $$(BUILD_DIR)/$$*/$(1)build.log 2>&1 \
+	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)build.log; exit 1)
 
-$(BUILD_DIR)/%/fir_obj/Vbtp_fir_tb: $(shell find rtl dv -name '*.sv' -o -name '*.f')
-	@mkdir -p $(BUILD_DIR)/$*
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module btp_fir_tb \
-	  -f $(RTL_LIST_$*) rtl/sva/btp_fir_checker.sv -f $(FIR_TB_LIST) \
-	  --Mdir $(BUILD_DIR)/$*/fir_obj -o Vbtp_fir_tb > $(BUILD_DIR)/$*/fir_build.log 2>&1 \
-	  || (tail -n 40 $(BUILD_DIR)/$*/fir_build.log; exit 1)
+$$(BUILD_DIR)/%/$(1)fir_obj/Vbtp_fir_tb: $$(SIM_SOURCES)
+	@mkdir -p $$(BUILD_DIR)/$$*
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_fir_tb \
+	  -f $$(RTL_LIST_$$*) rtl/sva/btp_fir_checker.sv -f $$(FIR_TB_LIST) \
+	  --Mdir $$(BUILD_DIR)/$$*/$(1)fir_obj -o Vbtp_fir_tb > $$(BUILD_DIR)/$$*/$(1)fir_build.log 2>&1 \
+	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)fir_build.log; exit 1)
 
-$(BUILD_DIR)/%/readout_obj/Vbtp_readout_tb: $(shell find rtl dv -name '*.sv' -o -name '*.f')
-	@mkdir -p $(BUILD_DIR)/$*
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module btp_readout_tb \
-	  -f $(RTL_LIST_$*) rtl/sva/btp_readout_checker.sv -f $(READOUT_TB_LIST) \
-	  --Mdir $(BUILD_DIR)/$*/readout_obj -o Vbtp_readout_tb > $(BUILD_DIR)/$*/readout_build.log 2>&1 \
-	  || (tail -n 40 $(BUILD_DIR)/$*/readout_build.log; exit 1)
+$$(BUILD_DIR)/%/$(1)readout_obj/Vbtp_readout_tb: $$(SIM_SOURCES)
+	@mkdir -p $$(BUILD_DIR)/$$*
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_readout_tb \
+	  -f $$(RTL_LIST_$$*) rtl/sva/btp_readout_checker.sv -f $$(READOUT_TB_LIST) \
+	  --Mdir $$(BUILD_DIR)/$$*/$(1)readout_obj -o Vbtp_readout_tb \
+	  > $$(BUILD_DIR)/$$*/$(1)readout_build.log 2>&1 \
+	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)readout_build.log; exit 1)
+endef
+
+$(eval $(call sim_rules,,))
+$(eval $(call sim_rules,cov_,$(COVERAGE_FLAGS)))
 
 vectors: $(addprefix vectors-,$(BUILDS))
 
@@ -88,16 +128,29 @@ vectors-%:
 	$(PYTHON) dv/scripts/btp_vectors.py pulses --build $* --seed $(SEED) --out $(BUILD_DIR)/$*/vectors
 
 # -----------------------------------------------------------------------------
-# Tests
+# Tests and coverage
 # -----------------------------------------------------------------------------
-UNIT_BINARIES = $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb \
-                  $(BUILD_DIR)/$(b)/fir_obj/Vbtp_fir_tb $(BUILD_DIR)/$(b)/readout_obj/Vbtp_readout_tb)
+SIM_BINARIES = $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/$(SIM_PREFIX)obj/Vbtp_tb \
+                 $(BUILD_DIR)/$(b)/$(SIM_PREFIX)fir_obj/Vbtp_fir_tb \
+                 $(BUILD_DIR)/$(b)/$(SIM_PREFIX)readout_obj/Vbtp_readout_tb)
 
-binaries: $(UNIT_BINARIES)
+binaries: $(SIM_BINARIES)
 
-test: vectors $(UNIT_BINARIES)
+# With COVERAGE=1 the suite runs on the coverage builds and keeps one data
+# file per test. The binaries are built side by side first.
+test: vectors
+	@$(MAKE) --no-print-directory -j $(SIM_BUILD_JOBS) binaries
 	$(PYTHON) dv/scripts/btp_run_tests.py --builds $(BUILDS) --build-dir $(BUILD_DIR) \
-	  --seed $(SEED) --jobs $(JOBS)
+	  --seed $(SEED) --jobs $(JOBS) $(if $(SIM_PREFIX),--coverage)
+
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
+
+coverage-report:
+	$(PYTHON) dv/scripts/btp_coverage.py --builds $(BUILDS) --build-dir $(BUILD_DIR)
 
 # One test of one build, used by the mutant runner
 TEST  ?= smoke
@@ -160,7 +213,7 @@ synth:
 # Activity of the power test on the trace build, then OpenSTA on the netlist
 POWER_VCD_DIR = $(BUILD_DIR)/syn/large/power
 
-$(BUILD_DIR)/large_trace/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
+$(BUILD_DIR)/large_trace/obj/Vbtp_tb: $(SIM_SOURCES)
 	@mkdir -p $(BUILD_DIR)/large_trace
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --trace +define+BTP_TRACE --top-module btp_tb \
 	  -Idv/tests/cases -f $(RTL_LIST_large) -f $(SVA_LIST) -f $(TB_LIST) \

@@ -7,6 +7,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -28,7 +29,7 @@ def load_known_failures(path):
             if not line or line.startswith("#"):
                 continue
             fields = line.split(None, 2)
-            if fields[0] == "mutant":
+            if fields[0] in ("mutant", "coverage"):
                 continue
             if len(fields) < 3:
                 raise SystemExit(f"{path}: a known failure needs build, test and reason: {line}")
@@ -73,7 +74,10 @@ def main():
     parser.add_argument("--only", nargs="*", default=[])
     parser.add_argument("--strict", action="store_true",
                         help="count known failures as failures (mutant runs)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="run the coverage builds and keep one data file per test")
     args = parser.parse_args()
+    prefix = "cov_" if args.coverage else ""
 
     known = {} if args.strict else load_known_failures(KNOWN_FAILURES)
     jobs = []
@@ -84,7 +88,11 @@ def main():
         vectors = os.path.join(build_dir, "vectors")
         logs = os.path.join(build_dir, "logs")
         os.makedirs(logs, exist_ok=True)
-        tb = os.path.join(build_dir, "obj", "Vbtp_tb")
+        coverage_dir = os.path.join(build_dir, "coverage")
+        if args.coverage:
+            shutil.rmtree(coverage_dir, ignore_errors=True)
+            os.makedirs(coverage_dir)
+        tb = os.path.join(build_dir, prefix + "obj", "Vbtp_tb")
         wanted_top = not args.only or any(name not in UNIT_TESTS for name in args.only)
         top_names = list_tests(tb) if wanted_top else []
         for name in top_names:
@@ -92,14 +100,18 @@ def main():
                 continue
             command = [tb, f"+test={name}", f"+seed={args.seed}", f"+vectors={vectors}",
                        "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+            if args.coverage:
+                command.append(f"+verilator+coverage+file+{coverage_dir}/{name}.dat")
             jobs.append((build, name, command, os.path.join(logs, f"{name}.log"),
                          rf"^TEST PASSED {re.escape(name)}\b"))
         for name, binary in UNIT_TESTS.items():
             if args.only and name not in args.only:
                 continue
-            command = [os.path.join(build_dir, binary), f"+vectors={vectors}",
+            command = [os.path.join(build_dir, prefix + binary), f"+vectors={vectors}",
                        f"+seed={args.seed}", "+verilator+rand+reset+2",
                        f"+verilator+seed+{args.seed}"]
+            if args.coverage:
+                command.append(f"+verilator+coverage+file+{coverage_dir}/{name}.dat")
             jobs.append((build, name, command, os.path.join(logs, f"{name}.log"),
                          rf"^TEST PASSED {name}\b"))
 
@@ -112,6 +124,15 @@ def main():
             if not passed and (build, name) in known:
                 state = "KNOWN"
             print(f"{state:5} {build:5} {name}", flush=True)
+
+    # Test list of the coverage run, which the coverage report checks
+    if args.coverage:
+        for build in args.builds:
+            path = os.path.join(args.build_dir, build, "coverage", "tests.txt")
+            with open(path, "w", encoding="utf-8") as handle:
+                for result_build, name, passed, _ in results:
+                    if result_build == build:
+                        handle.write(f"{name} {'passed' if passed else 'failed'}\n")
 
     # Measured figures
     print()

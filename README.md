@@ -53,10 +53,11 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 
 | Command | What it does |
 |---|---|
-| `make ci` | The CI run: `lint`, `elab`, `test` and `mutants` |
+| `make ci` | The CI run: `lint`, `elab`, `test`, `coverage`, `formal` and `mutants`, with the suite run once on the coverage builds |
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers |
 | `make elab` | Yosys elaboration of both builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every top-level test and the FIR and readout unit tests in both builds, with assertions on, from random initial state |
+| `make coverage` | The same tests on builds with line and user coverage, then RTL line and branch coverage and the cover points of `doc/verification.rst` |
 | `make mutants` | Runs the one-line RTL faults of `dv/mutants.tsv` against their tests |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
