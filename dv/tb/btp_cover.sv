@@ -1,0 +1,464 @@
+// =============================================================================
+// btp_cover.sv : test-plan cover points seen at the top ports
+// =============================================================================
+
+module btp_cover
+  import btp_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            presetn,
+    input logic [              BEAT_W-1:0] adc_data,
+    input logic                            adc_valid,
+    input logic                            adc_strobe,
+    input logic                            cmd_bcr,
+    input logic                            cmd_l1a,
+    input logic                            cmd_test_pulse,
+    input logic                            cmd_resync,
+    input logic                            psel,
+    input logic                            penable,
+    input logic                            pwrite,
+    input logic [                    19:0] paddr,
+    input logic [                    31:0] pwdata,
+    input logic                            pready,
+    input logic                            pslverr,
+    input logic [NUM_LANES*LANE_WIDTH-1:0] lane_data,
+    input logic                            frame_start
+);
+
+  // ---------------------------------------------------------------------------
+  // Register addresses and fields
+  // ---------------------------------------------------------------------------
+  localparam logic [19:0] ADDR_BANK_SWAP = 20'h00014;
+  localparam logic [19:0] ADDR_ORBIT_LEN = 20'h00020;
+  localparam logic [19:0] ADDR_BCR_OFFSET = 20'h00024;
+  localparam logic [19:0] ADDR_LANE_MODE = 20'h00040;
+  localparam logic [19:0] ADDR_READOUT_CFG = 20'h000C0;
+  localparam logic [19:0] ADDR_FREEZE_CFG = 20'h000C4;
+  localparam logic [19:0] ADDR_FREEZE_CMD = 20'h000C8;
+  localparam logic [19:0] ADDR_PLAYBACK_CMD = 20'h000E4;
+
+  localparam int unsigned XING_MAX = (1 << XING_W) - 1;
+  localparam int unsigned RECENT_FRAME_CYCLES = 2 * PHASES;
+
+  localparam int unsigned HDR_RAW_VALID = 15;
+  localparam int unsigned HDR_RAW_FIRST = 14;
+  localparam int unsigned HDR_RAW_LAST = 13;
+  localparam int unsigned HDR_PLAYBACK = 10;
+  localparam int unsigned HDR_SATURATED = 7;
+
+  localparam logic [LANE_MODE_W-1:0] MODE_FILTERED = 2'd0;
+  localparam logic [LANE_MODE_W-1:0] MODE_RAW_ONLY = 2'd1;
+
+  // ---------------------------------------------------------------------------
+  // APB transfers
+  // ---------------------------------------------------------------------------
+  logic apb_setup;
+  logic apb_done;
+  logic apb_write;
+
+  assign apb_setup = psel && !penable;
+  assign apb_done  = psel && penable && pready;
+  assign apb_write = apb_done && pwrite && !pslverr;
+
+  // ---------------------------------------------------------------------------
+  // Register shadows
+  // ---------------------------------------------------------------------------
+  logic [NUM_LANES*LANE_MODE_W-1:0] lane_mode_q;
+  logic [           LOOKBACK_W-1:0] lookback_q;
+  logic [           NSAMPLES_W-1:0] nsamples_q;
+  logic                             freeze_raw_on_accept_q;
+  logic [               XING_W-1:0] orbit_len_q;
+  logic [               XING_W-1:0] bcr_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      lane_mode_q            <= '0;
+      lookback_q             <= '0;
+      nsamples_q             <= NSAMPLES_W'(NSAMPLES_MAX);
+      freeze_raw_on_accept_q <= 1'b0;
+      orbit_len_q            <= XING_W'(ORBIT_DEFAULT);
+      bcr_offset_q           <= '0;
+    end else if (apb_write) begin
+      case (paddr)
+        ADDR_LANE_MODE: lane_mode_q <= pwdata[NUM_LANES*LANE_MODE_W-1:0];
+        ADDR_READOUT_CFG: begin
+          lookback_q <= pwdata[LOOKBACK_W-1:0];
+          nsamples_q <= pwdata[8+:NSAMPLES_W];
+        end
+        ADDR_FREEZE_CFG: freeze_raw_on_accept_q <= pwdata[0];
+        ADDR_ORBIT_LEN: orbit_len_q <= pwdata[XING_W-1:0];
+        ADDR_BCR_OFFSET: bcr_offset_q <= pwdata[XING_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Lane modes of a frame are the ones held three cycles before frame_start
+  logic [NUM_LANES*LANE_MODE_W-1:0] mode_history_q[3];
+
+  always_ff @(posedge clk) begin
+    mode_history_q[0] <= lane_mode_q;
+    mode_history_q[1] <= mode_history_q[0];
+    mode_history_q[2] <= mode_history_q[1];
+  end
+
+  function automatic logic [LANE_MODE_W-1:0] frame_mode(int unsigned lane);
+    return mode_history_q[2][lane*LANE_MODE_W+:LANE_MODE_W];
+  endfunction
+
+  function automatic logic [HEADER_W-1:0] lane_header(int unsigned lane);
+    return lane_data[lane*LANE_WIDTH+LANE_WIDTH-1-:HEADER_W];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Crossing timer, as the specification defines it
+  // ---------------------------------------------------------------------------
+  logic               locked_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic               resync_pending_q;
+  logic [ XING_W-1:0] xing_q;
+  logic               timer_lock;
+  logic               timer_relock;
+  logic               timer_on;
+  logic [PHASE_W-1:0] phase;
+  logic               single_command;
+  logic               bcr_ok;
+  logic               l1a_ok;
+  logic               test_pulse_ok;
+  logic               resync_ok;
+  logic [ XING_W-1:0] xing_expected;
+  logic               misaligned_bcr;
+
+  assign timer_lock = rst_n && !locked_q && adc_strobe;
+  assign timer_relock = rst_n && locked_q && resync_pending_q && adc_strobe && phase_q != '0;
+  assign timer_on = rst_n && (locked_q || adc_strobe);
+  assign phase = (timer_lock || timer_relock) ? '0 : phase_q;
+  assign single_command = $onehot({cmd_bcr, cmd_l1a, cmd_test_pulse, cmd_resync});
+  assign bcr_ok = timer_on && single_command && cmd_bcr && phase == '0;
+  assign l1a_ok = timer_on && single_command && cmd_l1a && phase == '0;
+  assign test_pulse_ok = timer_on && single_command && cmd_test_pulse && phase == '0;
+  assign resync_ok = locked_q && rst_n && single_command && cmd_resync;
+  assign xing_expected  = (xing_q == orbit_len_q - 1'b1 || xing_q == XING_W'(XING_MAX)) ? '0 :
+      xing_q + 1'b1;
+  assign misaligned_bcr = bcr_ok && !timer_lock && xing_expected != bcr_offset_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      locked_q         <= 1'b0;
+      phase_q          <= '0;
+      resync_pending_q <= 1'b0;
+      xing_q           <= '0;
+    end else begin
+      if (timer_on) phase_q <= (phase == PHASE_W'(PHASES - 1)) ? '0 : phase + 1'b1;
+      if (timer_lock) locked_q <= 1'b1;
+
+      if (resync_ok) resync_pending_q <= 1'b1;
+      else if (resync_pending_q && adc_strobe) resync_pending_q <= 1'b0;
+
+      if (timer_lock) xing_q <= bcr_ok ? bcr_offset_q : '0;
+      else if (timer_on && phase == '0) xing_q <= bcr_ok ? bcr_offset_q : xing_expected;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Derandomizer occupancy, from accepts and the event flags of the headers
+  // ---------------------------------------------------------------------------
+  int unsigned events_q;
+  logic        in_flight_q;
+  logic        accept_full;
+  int unsigned events_done;
+  logic        in_flight_next;
+
+  assign accept_full = l1a_ok && events_q >= EVENTS;
+
+  always_comb begin
+    events_done    = 0;
+    in_flight_next = in_flight_q;
+    if (frame_start) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        logic [HEADER_W-1:0] header;
+        header = lane_header(lane);
+        if (frame_mode(lane) != MODE_FILTERED && frame_mode(lane) != MODE_RAW_ONLY) continue;
+        if (!header[HDR_RAW_VALID]) continue;
+        if (header[HDR_RAW_FIRST]) in_flight_next = 1'b1;
+        if (header[HDR_RAW_LAST]) begin
+          in_flight_next = 1'b0;
+          events_done++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_q    <= 0;
+      in_flight_q <= 1'b0;
+    end else if (resync_ok) begin
+      events_q    <= in_flight_next ? 1 : 0;
+      in_flight_q <= in_flight_next;
+    end else begin
+      events_q    <= events_q - (events_done > events_q ? events_q : events_done) +
+          ((l1a_ok && !accept_full) ? 1 : 0);
+      in_flight_q <= in_flight_next;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frames of lane 0 and their energies
+  // ---------------------------------------------------------------------------
+  logic        [ FRAME_W-1:0] frame_q;
+  int unsigned                beat_q;
+  logic                       frame_filtered_q;
+  logic                       frame_done;
+  logic        [ENERGY_W-1:0] energy_last_q    [NUM_CHANNELS];
+  logic        [  XING_W-1:0] xing_last_q;
+  logic                       energy_known_q;
+  logic                       adjacent_pulses;
+
+  assign frame_done = beat_q == PHASES - 1 && frame_filtered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q           <= PHASES;
+      frame_filtered_q <= 1'b0;
+    end else if (frame_start) begin
+      frame_q[FRAME_W-1-:LANE_WIDTH] <= lane_data[LANE_WIDTH-1:0];
+      beat_q                         <= 0;
+      frame_filtered_q               <= frame_mode(0) == MODE_FILTERED;
+    end else if (beat_q < PHASES - 1) begin
+      frame_q[FRAME_W-1-LANE_WIDTH*(beat_q+1)-:LANE_WIDTH] <= lane_data[LANE_WIDTH-1:0];
+      beat_q <= beat_q + 1;
+    end else begin
+      beat_q <= PHASES;
+    end
+  end
+
+  function automatic logic [ENERGY_W-1:0] frame_energy(int unsigned channel);
+    return frame_q[FRAME_W-1-HEADER_W-ENERGY_W*channel-:ENERGY_W];
+  endfunction
+
+  always_comb begin
+    adjacent_pulses = 1'b0;
+    if (frame_done && energy_known_q && frame_q[FRAME_W-1-:XING_W] == xing_last_q + 1'b1) begin
+      for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+        if (frame_energy(channel) != '0 && energy_last_q[channel] != '0) adjacent_pulses = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      energy_known_q <= 1'b0;
+    end else if (beat_q == PHASES - 1) begin
+      energy_known_q <= frame_filtered_q;
+      xing_last_q    <= frame_q[FRAME_W-1-:XING_W];
+      for (int unsigned channel = 0; channel < NUM_CHANNELS; channel++) begin
+        energy_last_q[channel] <= frame_energy(channel);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flags of the framed lanes
+  // ---------------------------------------------------------------------------
+  logic any_framed;
+  logic saturated_frame;
+  logic playback_frame;
+
+  always_comb begin
+    any_framed      = 1'b0;
+    saturated_frame = 1'b0;
+    playback_frame  = 1'b0;
+    if (frame_start) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        logic [HEADER_W-1:0] header;
+        header = lane_header(lane);
+        if (frame_mode(lane) != MODE_FILTERED && frame_mode(lane) != MODE_RAW_ONLY) continue;
+        any_framed = 1'b1;
+        if (header[HDR_SATURATED]) saturated_frame = 1'b1;
+        if (header[HDR_PLAYBACK]) playback_frame = 1'b1;
+      end
+    end
+  end
+
+  // Playback start, by test pulse or by software
+  typedef enum logic [1:0] {
+    START_NONE,
+    START_TEST_PULSE,
+    START_SOFTWARE
+  } start_e;
+
+  start_e start_q;
+  logic   playing_q;
+  logic   playback_start_write;
+  logic   playback_stop_write;
+
+  assign playback_start_write = apb_write && paddr == ADDR_PLAYBACK_CMD && pwdata[1];
+  assign playback_stop_write  = apb_write && paddr == ADDR_PLAYBACK_CMD && pwdata[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_q   <= START_NONE;
+      playing_q <= 1'b0;
+    end else begin
+      if (test_pulse_ok) start_q <= START_TEST_PULSE;
+      else if (playback_start_write) start_q <= START_SOFTWARE;
+      if (frame_start && any_framed) playing_q <= playback_frame;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resets and traffic
+  // ---------------------------------------------------------------------------
+  logic        rst_n_q;
+  logic        presetn_q;
+  int unsigned since_frame_q;
+  logic        traffic;
+
+  always_ff @(posedge clk) begin
+    rst_n_q   <= rst_n;
+    presetn_q <= presetn;
+    if (frame_start) since_frame_q <= 0;
+    else if (since_frame_q < RECENT_FRAME_CYCLES) since_frame_q <= since_frame_q + 1;
+  end
+
+  assign traffic = since_frame_q < RECENT_FRAME_CYCLES;
+
+  // ---------------------------------------------------------------------------
+  // Saturated input
+  // ---------------------------------------------------------------------------
+  logic flat_top_beat;
+
+  always_comb begin
+    flat_top_beat = 1'b0;
+    if (adc_valid) begin
+      for (int unsigned channel = 0; channel < CH_PER_BEAT; channel++) begin
+        if (adc_data[channel*CH_BEAT_W+:CH_BEAT_W] == {SAMPLES_PER_CH{ADC_W'(ADC_MAX)}})
+          flat_top_beat = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover groups
+  // ---------------------------------------------------------------------------
+  int unsigned sample_lane;
+  int unsigned sample_mode;
+  int unsigned sample_phase;
+
+  covergroup cg_lane_mode;
+    cp_lane: coverpoint sample_lane {bins lane[] = {[0 : NUM_LANES - 1]};}
+    cp_mode: coverpoint sample_mode {bins mode[] = {[0 : 3]};}
+    x_lane_mode: cross cp_lane, cp_mode;
+  endgroup
+
+  covergroup cg_swap_phase;
+    cp_phase: coverpoint sample_phase {bins phase[] = {[0 : PHASES - 1]};}
+  endgroup
+
+  covergroup cg_resync_phase;
+    cp_phase: coverpoint sample_phase {bins phase[] = {[0 : PHASES - 1]};}
+  endgroup
+
+  covergroup cg_accept;
+    cp_lookback: coverpoint lookback_q {bins zero = {0}; bins max = {LOOKBACK_MAX};}
+    cp_nsamples: coverpoint nsamples_q {
+      bins two = {2}; bins four = {4}; bins five = {5}; bins eight = {8};
+    }
+  endgroup
+
+  cg_lane_mode    lane_mode_cover = new;
+  cg_swap_phase   swap_phase_cover = new;
+  cg_resync_phase resync_phase_cover = new;
+  cg_accept       accept_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && frame_start) begin
+      for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
+        sample_lane = lane;
+        sample_mode = 32'(frame_mode(lane));
+        lane_mode_cover.sample();
+      end
+    end
+    if (apb_write && paddr == ADDR_BANK_SWAP && pwdata[0] && timer_on) begin
+      sample_phase = 32'(phase);
+      swap_phase_cover.sample();
+    end
+    if (resync_ok) begin
+      sample_phase = 32'(phase);
+      resync_phase_cover.sample();
+    end
+    if (l1a_ok) accept_cover.sample();
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cover properties
+  // ---------------------------------------------------------------------------
+  logic mode_write;
+  logic raw_trigger;
+  logic raw_unfreeze;
+
+  assign mode_write = apb_write && paddr == ADDR_LANE_MODE &&
+      pwdata[NUM_LANES*LANE_MODE_W-1:0] != lane_mode_q;
+  assign raw_trigger = (apb_write && paddr == ADDR_FREEZE_CMD && pwdata[0]) ||
+      (l1a_ok && freeze_raw_on_accept_q);
+  assign raw_unfreeze = apb_write && paddr == ADDR_FREEZE_CMD && pwdata[2];
+
+  cov_mode_change_in_flight :
+  cover property (@(posedge clk) mode_write && in_flight_q);
+
+  cov_misaligned_bcr :
+  cover property (@(posedge clk) misaligned_bcr);
+
+  cov_accept_full :
+  cover property (@(posedge clk) accept_full);
+
+  cov_accept_full_max_lookback :
+  cover property (@(posedge clk) accept_full && lookback_q == LOOKBACK_W'(LOOKBACK_MAX));
+
+  cov_freeze_events_waiting :
+  cover property (@(posedge clk) rst_n && raw_trigger && events_q != 0);
+
+  cov_unfreeze_events_waiting :
+  cover property (@(posedge clk) rst_n && raw_unfreeze && events_q != 0);
+
+  cov_flat_top_input :
+  cover property (@(posedge clk) rst_n && flat_top_beat);
+
+  cov_saturated_energy :
+  cover property (@(posedge clk) rst_n && saturated_frame);
+
+  cov_adjacent_pulses :
+  cover property (@(posedge clk) rst_n && adjacent_pulses);
+
+  cov_core_reset_in_traffic :
+  cover property (@(posedge clk) rst_n_q && !rst_n && presetn && traffic);
+
+  cov_apb_reset_in_traffic :
+  cover property (@(posedge clk) presetn_q && !presetn && rst_n && traffic);
+
+  cov_apb_reset_in_transfer :
+  cover property (@(posedge clk) presetn_q && !presetn && rst_n && psel);
+
+  cov_access_after_core_reset :
+  cover property (@(posedge clk) !rst_n_q && rst_n && apb_setup);
+
+  cov_access_after_apb_reset :
+  cover property (@(posedge clk) !presetn_q && presetn && apb_setup);
+
+  cov_playback_test_pulse :
+  cover property (@(posedge clk) rst_n && frame_start && playback_frame && !playing_q &&
+                  start_q == START_TEST_PULSE);
+
+  cov_playback_software :
+  cover property (@(posedge clk) rst_n && frame_start && playback_frame && !playing_q &&
+                  start_q == START_SOFTWARE);
+
+  cov_playback_stop :
+  cover property (@(posedge clk) rst_n && playback_stop_write && playing_q);
+
+  cov_playback_apb_error :
+  cover property (@(posedge clk) rst_n && apb_done && pslverr && playing_q);
+
+endmodule
