@@ -1,0 +1,280 @@
+===============================================
+Bariloche-TPG Verification Plan
+===============================================
+
+.. sectnum::
+
+Environment
+===========
+
+The block is verified at the top level, in both builds, by one module-based
+SystemVerilog testbench (``btp_tb``). Bus-functional models drive the ADC
+beats, the timing commands and APB. A lane monitor decodes every frame, checks
+its CRC, PRBS-31 sequence and latency, and an event monitor rebuilds the raw
+event stream. A transaction-level reference model, written from the interface
+specification, predicts every frame, energy, raw event and register read. The
+FIR engines and the readout manager also have testbenches of their own, in
+which SciPy ``lfilter`` and a separate readout model give the expected values.
+
+Every test runs with the bound checkers of ``rtl/btp_sva.f`` and with random
+initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on a fixed
+seed. A test passes only when the model, the monitors, the bus-functional
+models and the assertions report no error.
+
+Features and tests
+==================
+
+Every feature and rule of the interface specification is listed in the
+following table, by its section title, with the tests that exercise it, its
+cover points (section Cover points) and the design review findings it closes
+(by number in the design review). A test named in the table runs in both
+builds. The lane monitor and the reference model check every frame of every
+test, so the latency, frame layout and CRC rows hold for the whole suite.
+
+.. list-table:: Features, tests and cover points
+   :header-rows: 1
+   :widths: 24 30 28 10
+
+   * - Specification section and rule
+     - Tests
+     - Cover points
+     - Review
+   * - Input beats, timer lock
+     - ``smoke``, ``resets``, every test
+     -
+     -
+   * - Input errors
+     - ``errors``
+     -
+     -
+   * - Timing commands, command errors, phase-0 rule
+     - ``errors``, ``bcr``
+     -
+     -
+   * - Crossing counter, BCR offset, orbit wrap, misalignment
+     - ``bcr``
+     - ``cov_misaligned_bcr``
+     - 6
+   * - Resync, aligned and after strobe drift
+     - ``resync``, ``raw_resync``
+     - ``cg_resync_phase``
+     - 4, 11
+   * - Sample conditioning: pedestal, phase select, delay
+     - ``numpy``, ``pulses``, ``masks``, ``random``
+     -
+     -
+   * - FIR filter and engine schedule
+     - ``fir_unit``, ``numpy``, ``consecutive``
+     -
+     - 7
+   * - Coefficient banks, swap at the crossing boundary
+     - ``bank_swap``, ``consecutive``, ``numpy``
+     - ``cg_swap_phase``
+     - 8
+   * - Peak detection, tie rule
+     - ``adjacent``, ``numpy``, ``pulses``, ``smoke``
+     - ``cov_adjacent_pulses``
+     -
+   * - Energy: clip, scale, calibration LUT
+     - ``numpy``, ``random``, ``apb``
+     -
+     -
+   * - Saturation override
+     - ``flat_top``, ``small_sat``, ``flags``
+     - ``cov_flat_top_input``, ``cov_saturated_energy``
+     - 12
+   * - Warm-up
+     - ``masks``, ``flags``, ``resync``
+     -
+     -
+   * - Masking
+     - ``masks``, ``raw_masks``, ``power``
+     -
+     - 9
+   * - Latency
+     - ``consecutive``, every test
+     -
+     - 1, 10
+   * - Frame layout, header, CRC
+     - ``flags``, ``bank_swap``, ``errors``, every test
+     -
+     -
+   * - Lane modes, PRBS-31
+     - ``lanes``, ``raw_lanes``
+     - ``cg_lane_mode``, ``cov_mode_change_in_flight``
+     - 5
+   * - Raw history, written-word map
+     - ``raw_basic``, ``raw_masks``, ``raw_freeze``
+     -
+     - 3
+   * - Spy history
+     - ``raw_freeze``
+     -
+     -
+   * - Freeze and unfreeze
+     - ``raw_freeze``
+     - ``cov_freeze_events_waiting``, ``cov_unfreeze_events_waiting``
+     - 2, 14
+   * - Events: look-back, sample count, incomplete flag
+     - ``raw_basic``, ``raw_masks``, ``readout_unit``
+     - ``cg_accept``
+     -
+   * - Derandomizer full, dropped accepts, overflow
+     - ``raw_queue``, ``raw_load``, ``readout_unit``
+     - ``cov_accept_full``, ``cov_accept_full_max_lookback``
+     -
+   * - Event stream and raw slots
+     - ``raw_basic``, ``raw_lanes``, ``raw_load``
+     - ``cov_mode_change_in_flight``
+     - 5
+   * - Registers: map, access types, PSLVERR
+     - ``apb``, ``errors``
+     -
+     -
+   * - Calibration LUT window, access during core reset
+     - ``apb``, ``resets``
+     -
+     -
+   * - Configuration timing
+     - ``masks``, ``lanes``, ``bank_swap``, ``numpy``
+     - ``cg_swap_phase``
+     -
+   * - Configuration protection (TMR, scrub)
+     - ``tmr``
+     -
+     - 13
+   * - Clocks and resets: each reset alone, in traffic, access after it
+     - ``resets``, ``raw_resets``
+     - ``cov_core_reset_in_traffic``, ``cov_apb_reset_in_traffic``,
+       ``cov_apb_reset_in_transfer``, ``cov_access_after_core_reset``,
+       ``cov_access_after_apb_reset``
+     -
+   * - Playback: test-pulse start, software start, loop, stop, PSLVERR
+       during playback
+     - ``playback``
+     - ``cov_playback_test_pulse``, ``cov_playback_software``,
+       ``cov_playback_stop``, ``cov_playback_apb_error``
+     -
+
+Cover points
+============
+
+The cover points are placed in the testbench module ``btp_cover``. They
+observe the top-level ports only. To do so ``btp_cover`` keeps its own copy of
+the crossing timer, the crossing counter and the few registers it needs,
+decoded from the APB transfers, and counts the events in the derandomizer from
+the accepts and the ``RAW_LAST`` flags of the frame headers. The cover points
+are listed in the following table.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Hit when
+   * - ``cg_lane_mode``
+     - A frame starts with lane ``l`` in mode ``m``, for every lane and mode
+   * - ``cov_mode_change_in_flight``
+     - ``LANE_MODE`` is written with a new value while an event is between its
+       header slot and its last slot
+   * - ``cg_swap_phase``
+     - A bank swap is requested with its access cycle in phase ``p``, for
+       every phase 0 to 10
+   * - ``cov_misaligned_bcr``
+     - A BCR is accepted in a crossing whose number without the BCR differs
+       from ``BCR_OFFSET``
+   * - ``cg_resync_phase``
+     - A resync is accepted in timer phase ``p``, for every phase 0 to 10
+   * - ``cg_accept``
+     - An accept is taken with ``LOOKBACK`` 0 and 200, and with ``NSAMPLES``
+       2, 4, 5 and 8
+   * - ``cov_accept_full``
+     - An accept finds eight events in the derandomizer
+   * - ``cov_accept_full_max_lookback``
+     - The same, with ``LOOKBACK`` 200
+   * - ``cov_freeze_events_waiting``
+     - A raw freeze is triggered, by software or on an accept, while events
+       are in the derandomizer
+   * - ``cov_unfreeze_events_waiting``
+     - A raw unfreeze is requested while events are in the derandomizer
+   * - ``cov_flat_top_input``
+     - A beat carries a channel whose four samples are all 4095
+   * - ``cov_saturated_energy``
+     - A frame header has ``SATURATED`` set
+   * - ``cov_adjacent_pulses``
+     - One channel has a non-zero energy in two consecutive crossings of
+       lane 0 in filtered mode
+   * - ``cov_core_reset_in_traffic``
+     - ``rst_n`` falls alone while frames are being sent
+   * - ``cov_apb_reset_in_traffic``
+     - ``presetn`` falls alone while frames are being sent
+   * - ``cov_apb_reset_in_transfer``
+     - ``presetn`` falls alone during an APB transfer
+   * - ``cov_access_after_core_reset``
+     - An APB setup phase is in the first cycle after ``rst_n`` rises
+   * - ``cov_access_after_apb_reset``
+     - An APB setup phase is in the first cycle after ``presetn`` rises
+   * - ``cov_playback_test_pulse``
+     - A frame header first shows ``PLAYBACK`` after a test pulse
+   * - ``cov_playback_software``
+     - A frame header first shows ``PLAYBACK`` after a software start
+   * - ``cov_playback_stop``
+     - A playback stop is written while the headers show ``PLAYBACK``
+   * - ``cov_playback_apb_error``
+     - An APB transfer completes with PSLVERR while the headers show
+       ``PLAYBACK``
+
+Note that "events in the derandomizer" counts an event from its accept until
+its last slot is sent, as the specification does. An event that is waiting to
+be copied from the raw history is one of them, but the ports do not show when
+a copy ends, so the two freeze cover points may also be hit by events that are
+already copied.
+
+Code coverage
+=============
+
+``make coverage`` builds both builds with Verilator line and user coverage
+(``--coverage-line --coverage-user``), runs the whole suite on them, merges
+the data files of all tests of a build with ``verilator_coverage`` and reports
+the RTL files only, that is every file under ``rtl/`` except the checkers in
+``rtl/sva/``. The unit testbenches add their data to the same build.
+
+Lines and branches are counted as follows.
+
+* Verilator places one coverage point on each block of statements, not on
+  each line. A line is counted as ``verilator_coverage --write-info`` exports
+  it: every source line that a block spans is one line, covered when the
+  block ran in any instance.
+* A branch is one arm of a decision: both arms of every ``if`` (an ``if``
+  without ``else`` has an empty else arm), every ``else if`` arm, every
+  ``case`` item and both arms of every conditional operator. Each arm counts
+  once per source location, covered when any instance took it.
+
+The goal is 90 % of the lines and 90 % of the branches in each build. Lines
+excluded from the count are listed, each with its reason, in
+``dv/coverage_waivers.txt``, and every exclusion removes both its lines and
+its branches. Every cover point of ``btp_cover`` must be hit in each build.
+A build that misses the goal or a cover point fails ``make coverage``, unless
+the miss is in the known-issues list (``dv/tests/known_failures.txt``), in
+which case it is printed with its reason.
+
+Runs
+====
+
+The make targets of the verification are listed in the following table.
+
+.. table:: Verification targets
+
+   ===================  ==============================================================
+   Target               Work
+   ===================  ==============================================================
+   ``make test``        Every top-level test and both unit testbenches, both builds
+   ``make coverage``    The same suite on the coverage builds, then the report
+   ``make ci``          ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and
+                        ``mutants``, each run even if an earlier one failed
+   ===================  ==============================================================
+
+In ``make ci`` the suite runs once, on the coverage builds, and gives both the
+test results and the coverage data. The coverage builds keep the assertions
+and the random initial state, so the checks are those of ``make test``. The
+wall time of every step is written to ``build/ci_times.txt``.
