@@ -38,8 +38,9 @@ def load_known_failures(path):
 
 
 def list_tests(binary):
-    result = subprocess.run([binary, "+list_tests"], capture_output=True, text=True,
-                            timeout=120, check=False)
+    # A coverage build writes its data at exit, here to nowhere
+    result = subprocess.run([binary, "+list_tests", f"+verilator+coverage+file+{os.devnull}"],
+                            capture_output=True, text=True, timeout=120, check=False)
     names = re.findall(r"^TEST_NAME (\S+)$", result.stdout, re.MULTILINE)
     if result.returncode != 0 or not names:
         raise SystemExit(f"{binary} +list_tests gave no test names (exit {result.returncode})")
