@@ -27,7 +27,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j 4 -Wno-fatal \
 # -----------------------------------------------------------------------------
 # Top-level targets
 # -----------------------------------------------------------------------------
-.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw synth power readout-rate test-raw-load clean
+.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw formal synth power readout-rate test-raw-load clean
 
 all: lint elab test
 
@@ -150,6 +150,14 @@ DRAW_COUNT   ?= 30
 mutants-draw:
 	$(PYTHON) dv/scripts/btp_mutants.py draw --table dv/mutants.tsv --count $(DRAW_COUNT) \
 	  --units $(DRAW_UNITS) --tests $(MUTANT_TESTS)
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) dv/formal/btp_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 # -----------------------------------------------------------------------------
 # Synthesis

@@ -1,0 +1,270 @@
+// =============================================================================
+// btp_apb_formal.sv : formal harness of the APB slave
+// =============================================================================
+
+module btp_apb_formal
+  import btp_pkg::*;
+(
+    input logic                  clk,
+    input logic                  presetn_in,
+    input logic                  rst_n_in,
+    input logic                  start_in,
+    input logic                  pwrite_in,
+    input logic [APB_ADDR_W-1:0] paddr_in,
+    input logic [APB_DATA_W-1:0] pwdata_in,
+    input logic                  lut_ack_in,
+    input logic                  raw_ack_in,
+    input logic                  spy_ack_in,
+    input logic                  raw_frozen_in,
+    input logic                  spy_frozen_in
+);
+
+  typedef enum logic [1:0] {
+    BUS_IDLE,
+    BUS_SETUP,
+    BUS_ACCESS
+  } bus_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // Both resets are asserted in the first cycle and may return at any time.
+  logic first_q = 1'b1;
+  logic presetn;
+  logic rst_n;
+
+  assign presetn = !first_q && presetn_in;
+  assign rst_n   = !first_q && rst_n_in;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  // The master holds address, direction and data through a transfer and loses
+  // the transfer when presetn falls.
+  bus_state_e                  state_q;
+  logic       [APB_ADDR_W-1:0] paddr_q;
+  logic                        pwrite_q;
+  logic       [APB_DATA_W-1:0] pwdata_q;
+  logic                        psel;
+  logic                        penable;
+  logic                        pwrite;
+  logic       [APB_ADDR_W-1:0] paddr;
+  logic       [APB_DATA_W-1:0] pwdata;
+  logic       [APB_DATA_W-1:0] prdata;
+  logic                        pready;
+  logic                        pslverr;
+  logic                        completion;
+
+  assign psel       = (state_q != BUS_IDLE);
+  assign penable    = (state_q == BUS_ACCESS);
+  assign pwrite     = (state_q == BUS_SETUP) ? pwrite_in : pwrite_q;
+  assign paddr      = (state_q == BUS_SETUP) ? paddr_in : paddr_q;
+  assign pwdata     = (state_q == BUS_SETUP) ? pwdata_in : pwdata_q;
+  assign completion = psel && penable && pready;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      state_q <= BUS_IDLE;
+    end else begin
+      case (state_q)
+        BUS_IDLE:  state_q <= start_in ? BUS_SETUP : BUS_IDLE;
+        BUS_SETUP: state_q <= BUS_ACCESS;
+        default:   state_q <= !pready ? BUS_ACCESS : (start_in ? BUS_SETUP : BUS_IDLE);
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == BUS_SETUP) begin
+      paddr_q  <= paddr_in;
+      pwrite_q <= pwrite_in;
+      pwdata_q <= pwdata_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory ports
+  // ---------------------------------------------------------------------------
+  // Each memory acknowledges a request that it sees held.
+  logic lut_req;
+  logic raw_req;
+  logic spy_req;
+  logic lut_ack;
+  logic raw_ack;
+  logic spy_ack;
+
+  assign lut_ack = lut_ack_in && lut_req;
+  assign raw_ack = raw_ack_in && raw_req;
+  assign spy_ack = spy_ack_in && spy_req;
+
+  // ---------------------------------------------------------------------------
+  // Unit under proof
+  // ---------------------------------------------------------------------------
+  btp_ctrl_apb dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .presetn              (presetn),
+      .psel                 (psel),
+      .penable              (penable),
+      .pwrite               (pwrite),
+      .paddr                (paddr),
+      .pwdata               (pwdata),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
+      .lut_req              (lut_req),
+      .lut_write            (),
+      .lut_addr             (),
+      .lut_wdata            (),
+      .lut_ack              (lut_ack),
+      .lut_rdata            ('0),
+      .raw_req              (raw_req),
+      .raw_write            (),
+      .raw_addr             (),
+      .raw_wdata            (),
+      .raw_ack              (raw_ack),
+      .raw_rdata            ('0),
+      .spy_req              (spy_req),
+      .spy_write            (),
+      .spy_addr             (),
+      .spy_wdata            (),
+      .spy_ack              (spy_ack),
+      .spy_rdata            ('0),
+      .raw_frozen           (raw_frozen_in),
+      .spy_frozen           (spy_frozen_in),
+      .event_num            ('0),
+      .raw_pos              ('0),
+      .raw_pos_xing         ('0),
+      .spy_pos              ('0),
+      .spy_pos_xing         ('0),
+      .trigger_raw          (),
+      .trigger_spy          (),
+      .unfreeze_raw         (),
+      .unfreeze_spy         (),
+      .locked_next          (1'b0),
+      .resync_pending_next  (1'b0),
+      .misaligned_next      (1'b0),
+      .input_error_next     (1'b0),
+      .cmd_error_next       (1'b0),
+      .xing_num_next        ('0),
+      .misalign_count_next  ('0),
+      .input_err_count_next ('0),
+      .cmd_err_count_next   ('0),
+      .l1a_count_next       ('0),
+      .clear_misaligned     (),
+      .clear_input_error    (),
+      .clear_cmd_error      (),
+      .clear_misalign_count (),
+      .clear_input_err_count(),
+      .clear_cmd_err_count  (),
+      .clear_l1a_count      (),
+      .mask0_write          (),
+      .mask1_write          (),
+      .orbit_len_write      (),
+      .bcr_offset_write     (),
+      .lane_mode_write      (),
+      .readout_cfg_write    (),
+      .freeze_cfg_write     (),
+      .lane_const_write     (),
+      .channel_write        (),
+      .coef_write           (),
+      .tmr_count_clear      (),
+      .write_data           (),
+      .write_lookback       (),
+      .write_nsamples       (),
+      .write_freeze_raw     (),
+      .write_freeze_spy     (),
+      .write_pedestal       (),
+      .write_phase_sel      (),
+      .write_delay          (),
+      .write_scale          (),
+      .write_coefs          (),
+      .mask                 ('0),
+      .pedestal             ('0),
+      .phase_sel            ('0),
+      .delay                ('0),
+      .scale                ('0),
+      .coef                 ('0),
+      .lane_mode            ('0),
+      .lane_const           ('0),
+      .orbit_len            ('0),
+      .bcr_offset           ('0),
+      .bank                 (1'b0),
+      .lookback             ('0),
+      .nsamples             ('0),
+      .freeze_raw_on_accept (1'b0),
+      .freeze_spy_on_accept (1'b0),
+      .tmr_err_count_next   ('0),
+      .overflow_next        (1'b0),
+      .overflow_count_next  ('0),
+      .swap_pending         (1'b0),
+      .bank_swap            (1'b0),
+      .clear_overflow       (),
+      .clear_overflow_count (),
+      .swap_request         ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory completions owned by the transfer
+  // ---------------------------------------------------------------------------
+  // A request raised before the setup cycle of a transfer belongs to an
+  // earlier one, so its acknowledge must not complete this transfer.
+  logic lut_target;
+  logic raw_target;
+  logic spy_target;
+  logic lut_raised_q;
+  logic raw_raised_q;
+  logic spy_raised_q;
+  logic lut_prev_q;
+  logic raw_prev_q;
+  logic spy_prev_q;
+  logic lut_owned_q;
+  logic raw_owned_q;
+  logic spy_owned_q;
+  logic memory_owned;
+
+  assign lut_target = (paddr[19:18] == 2'b01);
+  assign raw_target = (paddr[19:17] == 3'b101);
+  assign spy_target = (paddr[19:16] == 4'hC);
+
+  always_ff @(posedge clk) begin
+    lut_prev_q <= lut_req;
+    raw_prev_q <= raw_req;
+    spy_prev_q <= spy_req;
+    if (state_q == BUS_SETUP) begin
+      lut_raised_q <= 1'b0;
+      raw_raised_q <= 1'b0;
+      spy_raised_q <= 1'b0;
+      lut_owned_q  <= 1'b0;
+      raw_owned_q  <= 1'b0;
+      spy_owned_q  <= 1'b0;
+    end else begin
+      lut_raised_q <= lut_raised_q || (lut_req && !lut_prev_q);
+      raw_raised_q <= raw_raised_q || (raw_req && !raw_prev_q);
+      spy_raised_q <= spy_raised_q || (spy_req && !spy_prev_q);
+      lut_owned_q  <= lut_owned_q || (lut_ack && (lut_raised_q || !lut_prev_q));
+      raw_owned_q  <= raw_owned_q || (raw_ack && (raw_raised_q || !raw_prev_q));
+      spy_owned_q  <= spy_owned_q || (spy_ack && (spy_raised_q || !spy_prev_q));
+    end
+  end
+
+  assign memory_owned = (!lut_target || lut_owned_q) && (!raw_target || raw_owned_q)
+                     && (!spy_target || spy_owned_q);
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!first_q) begin
+      a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
+      a_ready_in_access : assert (!pready || (psel && penable));
+      a_error_with_ready : assert (!pslverr || pready);
+      a_completion_owned : assert (!completion || pslverr || memory_owned);
+    end
+  end
+
+endmodule
