@@ -60,7 +60,8 @@ module btp_control_checker
     input logic               relock,
     input logic               bank,
     input logic               resync_pending,
-    input logic               frame_start
+    input logic               frame_start,
+    input logic               adc_strobe
 );
 
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(PHASES - 1);
@@ -298,6 +299,82 @@ module btp_control_checker
   a_bank_known :
   assert property (@(posedge clk) disable iff (!presetn) !$isunknown(bank));
 
+  // ---------------------------------------------------------------------------
+  // Memory completions owned by the transfer
+  // ---------------------------------------------------------------------------
+  // A request raised before the setup cycle of a transfer belongs to one that
+  // presetn cut, so its acknowledge must not complete this transfer.
+  logic lut_target;
+  logic raw_target;
+  logic spy_target;
+  logic lut_prev_q;
+  logic raw_prev_q;
+  logic spy_prev_q;
+  logic lut_raised_q;
+  logic raw_raised_q;
+  logic spy_raised_q;
+  logic lut_owned_q;
+  logic raw_owned_q;
+  logic spy_owned_q;
+
+  assign lut_target = (paddr[19:18] == 2'b01);
+  assign raw_target = (paddr[19:17] == 3'b101);
+  assign spy_target = (paddr[19:16] == 4'hC);
+
+  always_ff @(posedge clk) begin
+    lut_prev_q <= lut_req;
+    raw_prev_q <= raw_req;
+    spy_prev_q <= spy_req;
+    if (!presetn || (psel && !penable)) begin
+      lut_raised_q <= 1'b0;
+      raw_raised_q <= 1'b0;
+      spy_raised_q <= 1'b0;
+      lut_owned_q  <= 1'b0;
+      raw_owned_q  <= 1'b0;
+      spy_owned_q  <= 1'b0;
+    end else begin
+      lut_raised_q <= lut_raised_q || (lut_req && !lut_prev_q);
+      raw_raised_q <= raw_raised_q || (raw_req && !raw_prev_q);
+      spy_raised_q <= spy_raised_q || (spy_req && !spy_prev_q);
+      lut_owned_q  <= lut_owned_q || (lut_ack && (lut_raised_q || !lut_prev_q));
+      raw_owned_q  <= raw_owned_q || (raw_ack && (raw_raised_q || !raw_prev_q));
+      spy_owned_q  <= spy_owned_q || (spy_ack && (spy_raised_q || !spy_prev_q));
+    end
+  end
+
+  a_apb_lut_completion_owned :
+  assert property (@(posedge clk) disable iff (!presetn)
+    access && pready && !pslverr && lut_target |-> lut_owned_q);
+
+  a_apb_raw_completion_owned :
+  assert property (@(posedge clk) disable iff (!presetn)
+    access && pready && !pslverr && raw_target |-> raw_owned_q);
+
+  a_apb_spy_completion_owned :
+  assert property (@(posedge clk) disable iff (!presetn)
+    access && pready && !pslverr && spy_target |-> spy_owned_q);
+
+  // ---------------------------------------------------------------------------
+  // Re-lock
+  // ---------------------------------------------------------------------------
+  // The first strobe after an accepted resync is phase 0, whatever the phase
+  // before it, unless it comes with a new resync.
+  logic locked_q;
+  logic strobe_q;
+
+  always_ff @(posedge clk) begin
+    locked_q <= locked;
+    strobe_q <= adc_strobe;
+  end
+
+  a_resync_relock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    locked_q && resync_pending && strobe_q && !resync |-> locked && (phase == '0));
+
+  a_resync_relock_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    locked_q && resync_pending && strobe_q && !resync |=> !resync_pending);
+
 endmodule
 
 bind btp_control btp_control_checker u_checker (
@@ -346,5 +423,6 @@ bind btp_control btp_control_checker u_checker (
     .relock        (timing.relock),
     .bank          (timing.bank),
     .resync_pending(u_timer.resync_pending_q),
-    .frame_start   (frame.start)
+    .frame_start   (frame.start),
+    .adc_strobe    (adc_strobe)
 );

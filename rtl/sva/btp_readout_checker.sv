@@ -8,34 +8,41 @@ module btp_readout_checker
     localparam int unsigned INDEX_W = $clog2(EVENTS),
     localparam int unsigned PTR_W   = INDEX_W + 1
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [      PHASE_W-1:0] phase,
-    input logic                     read_req,
-    input logic [  HIST_ADDR_W-1:0] read_addr,
-    input logic                     read_valid,
-    input logic [EVENT_COUNT_W-1:0] events_accepted,
-    input logic [EVENT_COUNT_W-1:0] events_copied,
-    input logic                     accept,
-    input logic                     resync,
-    input logic                     dropped,
-    input logic [  EVENT_NUM_W-1:0] event_num,
-    input logic [        PTR_W-1:0] alloc_ptr,
-    input logic [        PTR_W-1:0] free_ptr,
-    input logic [        PTR_W-1:0] copied_ptr,
-    input logic [        PTR_W-1:0] drain_ptr,
-    input logic                     copy_done,
-    input logic                     copy_write,
-    input logic [      INDEX_W-1:0] copy_record,
-    input logic                     drain_read,
-    input logic                     insert_valid,
-    input logic                     room,
-    input logic [ SLOT_COUNT_W-1:0] ready_count,
-    input logic [    NUM_LANES-1:0] first,
-    input logic [    NUM_LANES-1:0] last,
-    input logic                     overflow,
-    input logic                     take,
-    input logic [ SLOT_COUNT_W-1:0] take_count
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic [      PHASE_W-1:0]                 phase,
+    input logic                                     read_req,
+    input logic [  HIST_ADDR_W-1:0]                 read_addr,
+    input logic                                     read_valid,
+    input logic [EVENT_COUNT_W-1:0]                 events_accepted,
+    input logic [EVENT_COUNT_W-1:0]                 events_copied,
+    input logic                                     accept,
+    input logic                                     resync,
+    input logic                                     dropped,
+    input logic [  EVENT_NUM_W-1:0]                 event_num,
+    input logic [        PTR_W-1:0]                 alloc_ptr,
+    input logic [        PTR_W-1:0]                 free_ptr,
+    input logic [        PTR_W-1:0]                 copied_ptr,
+    input logic [        PTR_W-1:0]                 drain_ptr,
+    input logic                                     copy_done,
+    input logic                                     copy_write,
+    input logic [      INDEX_W-1:0]                 copy_record,
+    input logic                                     drain_read,
+    input logic                                     insert_valid,
+    input logic                                     room,
+    input logic [ SLOT_COUNT_W-1:0]                 ready_count,
+    input logic [    NUM_LANES-1:0]                 first,
+    input logic [    NUM_LANES-1:0]                 last,
+    input logic                                     overflow,
+    input logic                                     take,
+    input logic [ SLOT_COUNT_W-1:0]                 take_count,
+    input logic [      INDEX_W-1:0]                 drain_record,
+    input logic                                     taken_first,
+    input logic                                     taken_last,
+    input logic                                     open,
+    input logic [        PTR_W-1:0]                 free_next,
+    input logic [    NUM_LANES-1:0][RAW_SLOT_W-1:0] data,
+    input logic [   NSAMPLES_W-1:0]                 nsamples
 );
 
   localparam logic [PTR_W-1:0] FULL_COUNT = PTR_W'(EVENTS);
@@ -156,6 +163,147 @@ module btp_readout_checker
       }
   ));
 
+  // ---------------------------------------------------------------------------
+  // Derandomizer owners and phases
+  // ---------------------------------------------------------------------------
+  // Copy writes land in phases 0 to HIST_READ_LAT and drain reads come after,
+  // so the two never meet on the port.
+  a_copy_write_phase :
+  assert property (copy_write |-> (phase <= PHASE_W'(HIST_READ_LAT)));
+
+  a_drain_read_phase :
+  assert property (drain_read |-> (phase > PHASE_W'(HIST_READ_LAT)));
+
+  a_drain_reads_own_record :
+  assert property (drain_read |-> (drain_record == drain_ptr[INDEX_W-1:0]));
+
+  a_take_last_copied :
+  assert property (take && taken_last |-> open && (copied_held != '0));
+
+  a_take_first_copied :
+  assert property (take && taken_first |-> (copied_held > (free_next - free_ptr)));
+
+  a_take_first_after_last :
+  assert property (take && taken_first && open |-> taken_last);
+
+  // ---------------------------------------------------------------------------
+  // Event stream order
+  // ---------------------------------------------------------------------------
+  // Every allocated event leaves as one header and its data slots, in accept
+  // order. A resync keeps only the event in transmission.
+  localparam int unsigned SLOTS_W = 5;
+  localparam int unsigned HEADER_LSB = RAW_SLOT_W - XING_W - EVENT_NUM_W;
+  localparam int unsigned NSAMPLES_LSB = HEADER_LSB - LOOKBACK_W - NSAMPLES_W;
+
+  function automatic logic [SLOTS_W-1:0] data_slots(input logic [NSAMPLES_W-1:0] count);
+    return SLOTS_W'((int'(count) * NUM_CHANNELS + SLOT_SAMPLES - 1) / SLOT_SAMPLES);
+  endfunction
+
+  typedef struct packed {
+    logic [EVENT_NUM_W-1:0] event_num;
+    logic [NSAMPLES_W-1:0]  nsamples;
+  } event_t;
+
+  event_t [ EVENTS-1:0] expected_q;
+  logic   [  PTR_W-1:0] push_q;
+  logic   [  PTR_W-1:0] pop_q;
+  logic                 stream_open_q;
+  logic   [SLOTS_W-1:0] left_q;
+  logic                 allocate;
+  logic                 stream_ok;
+  logic   [  PTR_W-1:0] pop_next;
+  logic                 open_next;
+  logic   [SLOTS_W-1:0] left_next;
+
+  assign allocate = accept && !resync && (held != FULL_COUNT);
+
+  always_comb begin
+    event_t head;
+
+    head      = '0;
+    stream_ok = 1'b1;
+    pop_next  = pop_q;
+    open_next = stream_open_q;
+    left_next = left_q;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (take && (SLOT_COUNT_W'(lane) < take_count)) begin
+        head = expected_q[pop_next[INDEX_W-1:0]];
+        if (!open_next) begin
+          if ((pop_next == push_q) || !first[lane] || last[lane] ||
+              (data[lane][HEADER_LSB+:EVENT_NUM_W] != head.event_num) ||
+              (data[lane][NSAMPLES_LSB+:NSAMPLES_W] != head.nsamples)) begin
+            stream_ok = 1'b0;
+          end
+          open_next = 1'b1;
+          left_next = data_slots(head.nsamples);
+        end else begin
+          if (first[lane] || (last[lane] != (left_next == SLOTS_W'(1)))) begin
+            stream_ok = 1'b0;
+          end
+          left_next = left_next - 1'b1;
+          if (last[lane]) begin
+            open_next = 1'b0;
+            pop_next  = pop_next + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_q        <= '0;
+      pop_q         <= '0;
+      stream_open_q <= 1'b0;
+      left_q        <= '0;
+    end else begin
+      pop_q         <= pop_next;
+      stream_open_q <= open_next;
+      left_q        <= left_next;
+      if (resync) begin
+        push_q <= pop_next + PTR_W'(open_next);
+      end else if (allocate) begin
+        push_q <= push_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (allocate) begin
+      expected_q[push_q[INDEX_W-1:0]] <= '{event_num: event_num, nsamples: nsamples};
+    end
+  end
+
+  a_stream_order :
+  assert property (take |-> stream_ok);
+
+  // ---------------------------------------------------------------------------
+  // Copy time
+  // ---------------------------------------------------------------------------
+  // Every event is copied within 48 crossings of its accept. The age of the
+  // oldest event not yet copied is counted in crossings.
+  localparam int unsigned COPY_XINGS = 48;
+  localparam int unsigned AGE_W = 6;
+
+  logic [EVENTS-1:0][AGE_W-1:0] age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else begin
+      for (int entry = 0; entry < EVENTS; entry++) begin
+        if (allocate && (alloc_ptr[INDEX_W-1:0] == INDEX_W'(entry))) begin
+          age_q[entry] <= '0;
+        end else if ((phase == '0) && (age_q[entry] != '1)) begin
+          age_q[entry] <= age_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_copy_in_time :
+  assert property ((copied_held < held) |-> (age_q[copied_ptr[INDEX_W-1:0]] < AGE_W'(COPY_XINGS)));
+
 endmodule
 
 bind btp_readout btp_readout_checker u_checker (
@@ -186,5 +334,12 @@ bind btp_readout btp_readout_checker u_checker (
     .last           (slots.last),
     .overflow       (slots.overflow),
     .take           (slots.take),
-    .take_count     (slots.take_count)
+    .take_count     (slots.take_count),
+    .drain_record   (drain_addr[DERAND_ADDR_W-1-:INDEX_W]),
+    .taken_first    (taken_first),
+    .taken_last     (taken_last),
+    .open           (u_queue.open_q),
+    .free_next      (u_queue.free_next),
+    .data           (slots.data),
+    .nsamples       (raw_ctrl.nsamples)
 );
