@@ -36,7 +36,7 @@ SIM_PREFIX := $(if $(filter 1,$(COVERAGE)),cov_,)
 # Top-level targets
 # -----------------------------------------------------------------------------
 .PHONY: all ci lint elab binaries vectors test test-one coverage coverage-report \
-        mutants mutants-draw synth power readout-rate test-raw-load clean
+        formal mutants mutants-draw synth power readout-rate test-raw-load clean
 
 all: lint elab test
 
@@ -203,6 +203,14 @@ DRAW_COUNT   ?= 30
 mutants-draw:
 	$(PYTHON) dv/scripts/btp_mutants.py draw --table dv/mutants.tsv --count $(DRAW_COUNT) \
 	  --units $(DRAW_UNITS) --tests $(MUTANT_TESTS)
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+
+formal:
+	$(PYTHON) dv/formal/btp_formal.py --build-dir $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS)
 
 # -----------------------------------------------------------------------------
 # Synthesis
