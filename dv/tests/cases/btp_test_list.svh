@@ -196,6 +196,7 @@ endfunction
 `include "btp_test_raw_resync.svh"
 `include "btp_test_raw_resets.svh"
 `include "btp_test_raw_load.svh"
+`include "btp_test_raw_edge.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -224,6 +225,7 @@ string test_names[$] = '{
     "raw_queue",
     "raw_resync",
     "raw_resets",
+    "raw_edge",
     "raw_load"
 };
 
@@ -256,6 +258,7 @@ task automatic run_test(string name);
     "raw_resync":  test_raw_resync();
     "raw_resets":  test_raw_resets();
     "raw_load":    test_raw_load();
+    "raw_edge":    test_raw_edge();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
