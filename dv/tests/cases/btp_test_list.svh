@@ -200,6 +200,7 @@ endfunction
 `include "btp_test_playback.svh"
 `include "btp_test_raw_resync_shift.svh"
 `include "btp_test_playback_resets.svh"
+`include "btp_test_raw_edge.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -231,6 +232,7 @@ string test_names[$] = '{
     "playback",
     "raw_resync_shift",
     "playback_resets",
+    "raw_edge",
     "raw_load"
 };
 
@@ -266,6 +268,7 @@ task automatic run_test(string name);
     "playback":    test_playback();
     "raw_resync_shift": test_raw_resync_shift();
     "playback_resets": test_playback_resets();
+    "raw_edge":    test_raw_edge();
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
