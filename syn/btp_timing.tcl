@@ -1,23 +1,32 @@
 # =============================================================================
-# btp_timing.tcl : slow-corner timing of the synthesized netlist
+# btp_timing.tcl : timing of a netlist at one corner
 # =============================================================================
+
+set top [expr { [info exists ::env(BTP_TOP)] ? $::env(BTP_TOP) : "btp_top" }]
 
 foreach lib $::env(BTP_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(BTP_NETLIST)
-link_design btp_top
+link_design $top
 read_sdc $::env(BTP_SDC)
 
-# Resets are not buffered before placement, so only data pins are timed
-set_false_path -from [get_ports {rst_n presetn}]
+# Routed netlists carry parasitics and a built clock tree. Before placement the
+# resets are not buffered, so only data pins are timed.
+if { [info exists ::env(BTP_SPEF)] } {
+  read_spef $::env(BTP_SPEF)
+  set_propagated_clock [all_clocks]
+} else {
+  set_false_path -from [get_ports {rst_n presetn}]
+}
 
 set report $::env(BTP_REPORT)
 report_checks -path_delay max -group_path_count 20 -fields {slew cap input_pins} \
   -digits 1 > $report
 report_checks -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 10 -digits 1 >> $report
+report_checks -path_delay min -group_path_count 5 -digits 1 >> $report
 report_wns -digits 1 >> $report
 report_tns -digits 1 >> $report
-report_checks -path_delay min -group_path_count 5 -digits 1 >> $report
+report_worst_slack -max -digits 1 >> $report
 report_worst_slack -min -digits 1 >> $report
