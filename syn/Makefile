@@ -12,26 +12,36 @@ NPROC     ?= $(shell nproc)
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
        BTP_BUILD=$(BTP_BUILD) WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
-.PHONY: synth timing power
+.PHONY: synth timing power pnr
 
 synth:
 	@mkdir -p $(WORK)
 	TMPDIR=/tmp $(FLOW) synth
 	$(MAKE) timing
 
-LIB_DIR   = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-SLOW_LIBS = $(foreach group,AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 \
-              OA_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123 SIMPLE_RVT_SS_nldm_211120, \
-              $(wildcard $(LIB_DIR)/asap7sc7p5t_$(group).lib*)) \
-            $(LIB_DIR)/fakeram_512x8.lib $(LIB_DIR)/fakeram7_128x64.lib \
-            $(LIB_DIR)/fakeram7_2048x39.lib
-NETLIST   = $(WORK)/results/asap7/btp_$(BTP_BUILD)/base/1_2_yosys.v
+LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+MACRO_LIBS  = $(LIB_DIR)/fakeram_512x8.lib $(LIB_DIR)/fakeram7_128x64.lib \
+              $(LIB_DIR)/fakeram7_2048x39.lib
+corner_libs = $(foreach group,AO_RVT_$(1)_nldm_211120 INVBUF_RVT_$(1)_nldm_220122 \
+                OA_RVT_$(1)_nldm_211120 SEQ_RVT_$(1)_nldm_220123 SIMPLE_RVT_$(1)_nldm_211120, \
+                $(wildcard $(LIB_DIR)/asap7sc7p5t_$(group).lib*)) $(MACRO_LIBS)
+SLOW_LIBS   = $(call corner_libs,SS)
+FAST_LIBS   = $(call corner_libs,FF)
+NETLIST     = $(WORK)/results/asap7/btp_$(BTP_BUILD)/base/1_2_yosys.v
 
+# Setup and hold at the slow corner, hold at the fast corner
 timing:
+	@test $(words $(SLOW_LIBS)) -eq 8 || (echo "slow-corner Liberty files missing"; exit 1)
+	@test $(words $(FAST_LIBS)) -eq 8 || (echo "fast-corner Liberty files missing"; exit 1)
 	BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
 	  BTP_REPORT=$(WORK)/timing.rpt sta -no_init -exit btp_timing.tcl > $(WORK)/sta.log
+	BTP_LIBS="$(FAST_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
+	  BTP_REPORT=$(WORK)/timing_fast.rpt sta -no_init -exit btp_timing.tcl > $(WORK)/sta_fast.log
 	python3 btp_cells.py $(NETLIST) > $(WORK)/cells.rpt
+	@echo "slow corner (SS)"
 	@grep -E "^(wns|tns|worst slack)" $(WORK)/timing.rpt
+	@echo "fast corner (FF)"
+	@grep -E "^worst slack" $(WORK)/timing_fast.rpt
 	@cat $(WORK)/cells.rpt
 
 # Activity comes from the power test of the testbench, run once with 48 channels
@@ -46,3 +56,47 @@ power:
 	    || exit 1; \
 	done
 	python3 btp_power_ratio.py $(POWER_DIR)/enabled.rpt $(POWER_DIR)/masked.rpt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# The block is laid out unit by unit from the same config.mk and SDC as
+# synthesis. PNR_UNIT selects the units of one call. The ingress of the large
+# build is past what one run can route here, so the small build's is laid out.
+PNR_UNITS ?= framer history peak readout fir_engine xing_timer ingress
+PNR_UNIT  ?= $(PNR_UNITS)
+PNR_CORES ?= 3
+PNR_WORK   = $(abspath ../build/pnr)
+PNR_BUILD_ingress ?= small
+
+pnr_build = $(or $(PNR_BUILD_$(1)),$(BTP_BUILD))
+pnr_dir   = $(PNR_WORK)/$(1)/results/asap7/btp_$(call pnr_build,$(1))_$(1)/base
+pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
+
+pnr: $(addprefix pnr-,$(PNR_UNIT))
+	python3 btp_pnr_report.py --work $(PNR_WORK) \
+	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
+
+pnr-%: pnr-flow-%
+	$(MAKE) pnr-check-$*
+
+# Routed nets and cells from the database, then timing of the routed netlist
+# with its extracted parasitics at each corner
+pnr-check-%:
+	BTP_ODB=$(call pnr_dir,$*)/6_final.odb \
+	  openroad -no_init -no_splash -exit btp_pnr_check.tcl > $(PNR_WORK)/$*/check.rpt 2>&1
+	for corner in slow fast; do \
+	  libs="$(SLOW_LIBS)"; [ $$corner = fast ] && libs="$(FAST_LIBS)"; \
+	  BTP_LIBS="$$libs" BTP_TOP=$(call pnr_top,$*) BTP_NETLIST=$(call pnr_dir,$*)/6_final.v \
+	    BTP_SPEF=$(call pnr_dir,$*)/6_final.spef BTP_SDC=$(abspath constraint.sdc) \
+	    BTP_REPORT=$(PNR_WORK)/$*/timing_$$corner.rpt \
+	    sta -no_init -exit btp_timing.tcl > $(PNR_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
+	done
+
+pnr-flow-%:
+	@mkdir -p $(PNR_WORK)/$*
+	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_WORK)/$*/time.log \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
+	  finish > $(PNR_WORK)/$*/flow.log 2>&1 \
+	  || (tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1)

@@ -3,31 +3,60 @@
 # =============================================================================
 
 BTP_BUILD ?= large
+BTP_UNIT  ?=
 BTP_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+# Without BTP_UNIT the whole block is synthesized. With it, one unit is laid
+# out, either in its flat-port wrapper btp_pnr_<unit> from syn/pnr, or alone
+# when the unit's own ports are flat (btp_<unit>).
+BTP_RTL_FILES = $(addprefix $(BTP_ROOT)/,$(filter-out +%,$(shell cat $(BTP_ROOT)/rtl/btp_$(BTP_BUILD).f)))
+BTP_WRAPPER   = $(wildcard $(BTP_ROOT)/syn/pnr/btp_pnr_$(BTP_UNIT).sv)
+
 export PLATFORM           = asap7
+ifeq ($(BTP_UNIT),)
 export DESIGN_NAME        = btp_top
 export DESIGN_NICKNAME    = btp_$(BTP_BUILD)
-
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS         = -noabc
-export VERILOG_FILES      = $(addprefix $(BTP_ROOT)/,$(filter-out +%,$(shell cat $(BTP_ROOT)/rtl/btp_$(BTP_BUILD).f)))
+else ifeq ($(BTP_WRAPPER),)
+export DESIGN_NAME        = btp_$(BTP_UNIT)
+export DESIGN_NICKNAME    = btp_$(BTP_BUILD)_$(BTP_UNIT)
+else
+export DESIGN_NAME        = btp_pnr_$(BTP_UNIT)
+export DESIGN_NICKNAME    = btp_$(BTP_BUILD)_$(BTP_UNIT)
+endif
+export VERILOG_FILES      = $(BTP_RTL_FILES) $(BTP_WRAPPER)
 export VERILOG_DEFINES    = -D BTP_ASAP7 $(if $(filter small,$(BTP_BUILD)),-D BTP_SMALL)
 export SDC_FILE           = $(BTP_ROOT)/syn/constraint.sdc
 
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE    :=
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
 BTP_MACROS = fakeram_512x8 fakeram7_128x64 fakeram7_2048x39
 
 export ADDITIONAL_LEFS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export ADDER_MAP_FILE    :=
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
 
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
 export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export MACRO_PLACE_HALO   = 2 2
-export GDS_ALLOW_EMPTY    = fake.*
-export SYNTH_HIERARCHICAL = 1
-export CORE_UTILIZATION   = 40
-export PLACE_DENSITY      = 0.55
+# -----------------------------------------------------------------------------
+# Floorplan, placement and repair
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.55
+export HOLD_SLACK_MARGIN  ?= 20
+export SKIP_INCREMENTAL_REPAIR ?= 1

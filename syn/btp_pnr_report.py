@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+# =============================================================================
+# btp_pnr_report.py : layout figures and pass criteria per unit
+# =============================================================================
+
+import argparse
+import pathlib
+import re
+import sys
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing {path.name}")
+    return path.read_text(encoding="utf-8", errors="replace")
+
+
+def figure(text, pattern, name, last=False):
+    found = re.findall(pattern, text, re.M)
+    if not found:
+        raise ReportError(f"no {name}")
+    return float(found[-1] if last else found[0])
+
+
+def unit_figures(work, build, unit):
+    run = work / unit
+    base = f"asap7/btp_{build}_{unit}/base"
+    check = read(run / "check.rpt")
+    route_log = read(run / "logs" / base / "5_2_route.log")
+    timing = {corner: read(run / f"timing_{corner}.rpt") for corner in ("slow", "fast")}
+    usage = read(run / "time.log")
+
+    figures = {
+        "cells": figure(check, r"^cells (\d+)$", "cell count"),
+        "macros": figure(check, r"^macros (\d+)$", "macro count"),
+        "area": figure(check, r"^die_area_um2 ([\d.]+)$", "die area"),
+        "nets": figure(check, r"^signal_nets (\d+)$", "net count"),
+        "unrouted": figure(check, r"^unrouted_nets (\d+)$", "unrouted net count"),
+        "drc": figure(route_log, r"Number of violations = (\d+)", "router violation count", last=True),
+        "hours": None,
+        "memory_gb": figure(usage, r"Maximum resident set size \(kbytes\): (\d+)", "peak memory") / 1e6,
+    }
+    if not re.search(r"Complete detail routing", route_log):
+        raise ReportError("detailed routing did not complete")
+    if not re.search(r"Exit status: 0$", usage, re.M):
+        raise ReportError("flow exited with an error")
+
+    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", usage)
+    if not wall:
+        raise ReportError("no run time")
+    seconds = 0.0
+    for part in wall.group(1).split(":"):
+        seconds = seconds * 60 + float(part)
+    figures["hours"] = seconds / 3600
+
+    for corner, text in timing.items():
+        figures[f"{corner}_wns"] = figure(text, r"^wns max (\S+)$", f"{corner} setup WNS")
+        figures[f"{corner}_tns"] = figure(text, r"^tns max (\S+)$", f"{corner} setup TNS")
+        figures[f"{corner}_setup"] = figure(text, r"^worst slack max (\S+)$", f"{corner} setup slack")
+        figures[f"{corner}_hold"] = figure(text, r"^worst slack min (\S+)$", f"{corner} hold slack")
+    return figures
+
+
+def failures(figures):
+    failed = []
+    if figures["unrouted"] != 0:
+        failed.append("unrouted nets")
+    if figures["drc"] != 0:
+        failed.append("router DRC violations")
+    for corner in ("slow", "fast"):
+        if figures[f"{corner}_setup"] < 0 or figures[f"{corner}_tns"] < 0:
+            failed.append(f"{corner} setup")
+        if figures[f"{corner}_hold"] < 0:
+            failed.append(f"{corner} hold")
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, type=pathlib.Path)
+    parser.add_argument("units", nargs="+", help="unit:build pairs")
+    args = parser.parse_args()
+
+    header = (f"{'unit':10} {'build':6} {'cells':>7} {'macros':>6} {'area um2':>9} {'nets':>6} {'unrouted':>8} "
+              f"{'DRC':>4} {'WNS SS':>7} {'TNS SS':>7} {'hold SS':>7} {'WNS FF':>7} {'TNS FF':>7} "
+              f"{'hold FF':>7} {'hours':>5} {'GB':>5}  result")
+    print(header)
+    status = 0
+    for pair in args.units:
+        unit, _, build = pair.partition(":")
+        try:
+            f = unit_figures(args.work, build or "large", unit)
+        except ReportError as error:
+            print(f"{unit:10} {build:6} FAIL ({error})")
+            status = 1
+            continue
+        failed = failures(f)
+        status |= bool(failed)
+        print(f"{unit:10} {build:6} {f['cells']:>7.0f} {f['macros']:>6.0f} {f['area']:>9.0f} {f['nets']:>6.0f} "
+              f"{f['unrouted']:>8.0f} {f['drc']:>4.0f} {f['slow_setup']:>7.1f} {f['slow_tns']:>7.1f} "
+              f"{f['slow_hold']:>7.1f} {f['fast_setup']:>7.1f} {f['fast_tns']:>7.1f} "
+              f"{f['fast_hold']:>7.1f} {f['hours']:>5.2f} {f['memory_gb']:>5.1f}  "
+              + ("FAIL (" + ", ".join(failed) + ")" if failed else "PASS"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
