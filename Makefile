@@ -27,7 +27,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j 4 -Wno-fatal \
 # -----------------------------------------------------------------------------
 # Top-level targets
 # -----------------------------------------------------------------------------
-.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw synth power readout-rate test-raw-load clean
+.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw synth power readout-rate test-raw-load pnr netlist-x clean
 
 all: lint elab test
 
@@ -156,6 +156,31 @@ mutants-draw:
 # -----------------------------------------------------------------------------
 synth:
 	$(MAKE) -C syn synth
+
+# Layout unit by unit, outside CI
+pnr:
+	$(MAKE) -C syn pnr
+
+# Synthesized netlist in Icarus, every flop unknown until the resets
+NETLIST_BUILD ?= large
+NETLIST_DIR    = $(BUILD_DIR)/netlist_x/$(NETLIST_BUILD)
+NETLIST        = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/results/asap7/btp_$(NETLIST_BUILD)/base/1_2_yosys.v
+CELL_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+                 $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+$(NETLIST):
+	$(MAKE) -C syn synth BTP_BUILD=$(NETLIST_BUILD)
+
+netlist-x: $(NETLIST)
+	@mkdir -p $(NETLIST_DIR)
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || (echo "ASAP7 cell models not found"; exit 1)
+	iverilog -g2012 -s btp_netlist_x_tb $(if $(filter small,$(NETLIST_BUILD)),-DBTP_SMALL) \
+	  -o $(NETLIST_DIR)/sim.vvp $(CELL_MODELS) syn/netlist/btp_fakeram_models.v $(NETLIST) \
+	  syn/netlist/btp_netlist_x_tb.sv > $(NETLIST_DIR)/compile.log 2>&1 \
+	  || (tail -n 20 $(NETLIST_DIR)/compile.log; exit 1)
+	vvp -n $(NETLIST_DIR)/sim.vvp > $(NETLIST_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_DIR)/sim.log; exit 1)
+	@grep -E "^(PASS|FAIL|ERROR)" $(NETLIST_DIR)/sim.log
+	@grep -q "^PASS netlist_x" $(NETLIST_DIR)/sim.log
 
 # Activity of the power test on the trace build, then OpenSTA on the netlist
 POWER_VCD_DIR = $(BUILD_DIR)/syn/large/power
