@@ -13,7 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 FORMAL_DIR = os.path.dirname(os.path.abspath(__file__))
-SBY_FILES = ["btp_fir.sby", "btp_control.sby"]
+SBY_FILES = ["btp_readout.sby", "btp_fir.sby", "btp_control.sby"]
 
 
 # -----------------------------------------------------------------------------
@@ -130,7 +130,7 @@ def main():
             properties = [("(no property reported)", verdict)]
         for name, status in properties:
             result = status if verdict == "PASS" else "%s (task %s)" % (status, verdict)
-            print("%-8s %-10s %-28s %-10s %-30s %-22s %6.0f s" %
+            print("%-8s %-10s %-24s %-13s %-30s %-24s %5.0f s" %
                   (unit, task, name, engine, depth, result, seconds))
 
     print("FORMAL %s: %d of %d tasks proved" %
