@@ -13,7 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 FORMAL_DIR = os.path.dirname(os.path.abspath(__file__))
-SBY_FILES = ["btp_readout.sby", "btp_fir.sby", "btp_control.sby"]
+SBY_FILES = ["btp_readout.sby", "btp_framer.sby", "btp_fir.sby", "btp_control.sby"]
 
 
 # -----------------------------------------------------------------------------
