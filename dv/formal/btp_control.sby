@@ -8,7 +8,7 @@ relock
 
 [options]
 mode prove
-timeout 300
+timeout 600
 
 [engines]
 abc pdr

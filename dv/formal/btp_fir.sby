@@ -8,7 +8,7 @@ isolation
 
 [options]
 mode prove
-timeout 300
+timeout 600
 multiclock on
 
 [engines]

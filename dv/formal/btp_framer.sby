@@ -8,7 +8,7 @@ slots
 
 [options]
 mode prove
-timeout 300
+timeout 600
 store: depth 36
 
 [engines]

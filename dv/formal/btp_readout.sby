@@ -10,7 +10,7 @@ order
 
 [options]
 mode prove
-timeout 300
+timeout 600
 bound: depth 16
 drain: depth 12
 order: depth 12

@@ -5,21 +5,24 @@
 module btp_fir_checker
   import btp_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   timing_locked,
-    input logic [    PHASE_W-1:0] timing_phase,
-    input logic [     SLOT_W-1:0] timing_slot,
-    input logic                   samples_valid,
-    input logic [ BEAT_IDX_W-1:0] samples_beat,
-    input logic [CH_PER_BEAT-1:0] samples_ch_valid,
-    input logic                   issue_active,
-    input logic [    SCHED_W-1:0] issue_sched,
-    input logic [NUM_ENGINES-1:0] job_valid,
-    input logic                   results_active,
-    input logic [    SCHED_W-1:0] results_sched,
-    input logic [     SLOT_W-1:0] results_slot,
-    input logic [NUM_ENGINES-1:0] results_valid
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           timing_locked,
+    input logic [    PHASE_W-1:0]                         timing_phase,
+    input logic [     SLOT_W-1:0]                         timing_slot,
+    input logic                                           samples_valid,
+    input logic [ BEAT_IDX_W-1:0]                         samples_beat,
+    input logic [CH_PER_BEAT-1:0]                         samples_ch_valid,
+    input logic                                           issue_active,
+    input logic [    SCHED_W-1:0]                         issue_sched,
+    input logic [NUM_ENGINES-1:0]                         job_valid,
+    input logic                                           results_active,
+    input logic [    SCHED_W-1:0]                         results_sched,
+    input logic [     SLOT_W-1:0]                         results_slot,
+    input logic [NUM_ENGINES-1:0]                         results_valid,
+    input logic [NUM_ENGINES-1:0][TAPS-1:0][SAMPLE_W-1:0] job_sample,
+    input logic [NUM_ENGINES-1:0][TAPS-1:0][  COEF_W-1:0] job_coef,
+    input logic [NUM_ENGINES-1:0]                         job_sat
 );
 
   localparam int unsigned LAST_SCHED = SCHED_CYCLES - 1;
@@ -220,6 +223,19 @@ module btp_fir_checker
   a_phase_in_range :
   assert property (timing_locked |-> (int'(timing_phase) <= LAST_PHASE));
 
+  // ---------------------------------------------------------------------------
+  // Operand isolation
+  // ---------------------------------------------------------------------------
+  // An engine slot without an enabled job, a masked channel's included, sees
+  // zero operands.
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_isolation
+    a_idle_operands_zero :
+    assert property (
+      !job_valid[engine] |->
+        (job_sample[engine] == '0) && (job_coef[engine] == '0) && !job_sat[engine]
+    );
+  end
+
 endmodule
 
 bind btp_fir_array btp_fir_checker u_checker (
@@ -237,5 +253,8 @@ bind btp_fir_array btp_fir_checker u_checker (
     .results_active  (results.active),
     .results_sched   (results.sched),
     .results_slot    (results.slot),
-    .results_valid   (results.valid)
+    .results_valid   (results.valid),
+    .job_sample      (job_sample),
+    .job_coef        (job_coef),
+    .job_sat         (job_sat)
 );

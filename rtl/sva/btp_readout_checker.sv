@@ -191,7 +191,7 @@ module btp_readout_checker
   // ---------------------------------------------------------------------------
   // Every allocated event leaves as one header and its data slots, in accept
   // order. A resync keeps only the event in transmission.
-  localparam int unsigned SLOTS_W = 5;
+  localparam int unsigned SLOTS_W = $clog2(NSAMPLES_MAX * NUM_CHANNELS / SLOT_SAMPLES + 2);
   localparam int unsigned HEADER_LSB = RAW_SLOT_W - XING_W - EVENT_NUM_W;
   localparam int unsigned NSAMPLES_LSB = HEADER_LSB - LOOKBACK_W - NSAMPLES_W;
 
