@@ -669,57 +669,57 @@ module btp_readout_formal
     lemma[21] = !(open && |(slot_first & slot_valid)) ||
         (dut.u_packer.in_data_q && (cut_held == PTR_W'(1)));
     lemma[22] = !dut.u_drain.words_valid_q || dut.u_drain.words_busy_q;
-    lemma[24] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) ||
+    lemma[23] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) ||
         (dut.u_drain.words_busy_q && (words_held == drain_held));
-    lemma[25] = !dut.u_drain.words_busy_q ||
+    lemma[24] = !dut.u_drain.words_busy_q ||
         ((words_held == drain_held) && dut.u_drain.reading_q) ||
         ((words_held + 1'b1 == drain_held) && dut.u_drain.words_last_q);
-    lemma[26] = !(dut.u_drain.words_busy_q && (words_held == cut_held)) || !packer_last;
-    lemma[27] = entries_in_range;
-    lemma[28] = !dut.u_packer.in_data_q ||
+    lemma[25] = !(dut.u_drain.words_busy_q && (words_held == cut_held)) || !packer_last;
+    lemma[26] = entries_in_range;
+    lemma[27] = !dut.u_packer.in_data_q ||
         ((10'(packed_cuts_q) * 10'(SLOT_SAMPLES) + 10'(dut.u_packer.fill_q)) ==
          (10'(packed_groups_q) * 10'(CH_PER_BEAT) * 10'(cut_nsamples)));
-    lemma[29] = !dut.u_packer.in_data_q || ((packed_groups_q <= 2'(BEATS)) &&
+    lemma[28] = !dut.u_packer.in_data_q || ((packed_groups_q <= 2'(BEATS)) &&
         (packer_last == (packed_groups_q == 2'(BEATS))));
-    lemma[30] = !dut.u_drain.group_valid_q ||
+    lemma[29] = !dut.u_drain.group_valid_q ||
         ((dut.u_drain.group_count_q == 7'(CH_PER_BEAT) * 7'(dut.u_queue.entry_nsamples[group_index])) &&
          (dut.u_drain.group_last_q == ((group_held == cut_held) ?
              (packed_groups_q == 2'(BEATS - 1)) : (BEATS == 1))));
-    lemma[31] = !dut.u_drain.words_busy_q ||
+    lemma[30] = !dut.u_drain.words_busy_q ||
         (dut.u_drain.words_nsamples_q == dut.u_queue.entry_nsamples[words_index]);
-    lemma[32] = !dut.u_drain.reading_q ||
+    lemma[31] = !dut.u_drain.reading_q ||
         ((dut.u_drain.read_nsamples_q == dut.u_queue.entry_nsamples[read_index]) &&
          (dut.u_drain.read_two_q == (dut.u_drain.read_nsamples_q > NSAMPLES_W'(SAMPLES_PER_CH))));
-    lemma[33] = !dut.u_drain.words_busy_q ||
+    lemma[32] = !dut.u_drain.words_busy_q ||
         (dut.u_drain.words_last_q == (words_group == 2'(BEATS - 1)));
-    lemma[34] = !(!open && slot_valid[0] && slot_first[0]) ||
+    lemma[33] = !(!open && slot_valid[0] && slot_first[0]) ||
         (4'(slot_count) == packed_cuts_q + 1'b1);
-    lemma[35] = !(open && slot_valid[1] && slot_first[1]) || (packed_cuts_q == '0);
-    lemma[36] = open || (slot_count == '0) || slot_first[0];
-    lemma[37] = !dut.u_drain.words_busy_q || (words_held <= cut_held + 1'b1);
-    lemma[38] = !(dut.u_drain.words_busy_q && (words_held == drain_held)) ||
+    lemma[34] = !(open && slot_valid[1] && slot_first[1]) || (packed_cuts_q == '0);
+    lemma[35] = open || (slot_count == '0) || slot_first[0];
+    lemma[36] = !dut.u_drain.words_busy_q || (words_held <= cut_held + 1'b1);
+    lemma[37] = !(dut.u_drain.words_busy_q && (words_held == drain_held)) ||
         (dut.u_drain.read_group_q == 1'(words_group + 2'(!dut.u_drain.read_second_q)));
-    lemma[39] = !(dut.u_drain.words_busy_q && (words_held == cut_held + 1'b1)) || packer_last ||
+    lemma[38] = !(dut.u_drain.words_busy_q && (words_held == cut_held + 1'b1)) || packer_last ||
         (dut.u_drain.group_valid_q && (group_held == cut_held) && dut.u_drain.group_last_q);
-    lemma[40] = !(drain_held > cut_held) || packer_last ||
+    lemma[39] = !(drain_held > cut_held) || packer_last ||
         (dut.u_drain.group_valid_q && (group_held == cut_held) && dut.u_drain.group_last_q) ||
         (dut.u_drain.words_busy_q && (words_held == cut_held) && dut.u_drain.words_last_q);
-    lemma[41] = dut.u_packer.in_data_q || ((packed_groups_q == '0) && (packed_cuts_q == '0));
-    lemma[42] = !dut.u_drain.group_valid_q || (group_held < copied_held);
-    lemma[43] = !dut.u_drain.words_busy_q || (words_held < copied_held);
-    lemma[44] = !(dut.u_drain.words_busy_q && (words_held == drain_held) &&
+    lemma[40] = dut.u_packer.in_data_q || ((packed_groups_q == '0) && (packed_cuts_q == '0));
+    lemma[41] = !dut.u_drain.group_valid_q || (group_held < copied_held);
+    lemma[42] = !dut.u_drain.words_busy_q || (words_held < copied_held);
+    lemma[43] = !(dut.u_drain.words_busy_q && (words_held == drain_held) &&
                   dut.u_drain.words_last_q) || dut.u_drain.read_second_q;
-    lemma[45] = (5'(BEATS) * 5'(drain_held - cut_held) + (dut.u_drain.reading_q ?
+    lemma[44] = (5'(BEATS) * 5'(drain_held - cut_held) + (dut.u_drain.reading_q ?
         5'(dut.u_drain.read_group_q) + 5'(dut.u_drain.read_second_q) : 5'd0)) ==
         (5'(packed_groups_q) + 5'(dut.u_drain.group_valid_q) + 5'(dut.u_drain.words_busy_q));
-    lemma[46] = !(slot_valid[1] && slot_last[0]) || slot_first[1];
-    lemma[47] = !dut.u_drain.pending_valid_q || !dut.u_drain.words_valid_q;
-    lemma[48] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) || dut.u_drain.read_two_q;
-    lemma[49] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) || !dut.u_drain.words_valid_q;
-    lemma[50] = ((slot_first & slot_last & slot_valid) == '0);
-    lemma[51] = !(slot_valid[1] && slot_last[0] && slot_last[1]);
-    lemma[52] = !packer_last || (dut.u_packer.fill_q != '0);
-    lemma[23] = !(dut.u_packer.in_data_q && (cut_held == PTR_W'(1))) || |(slot_first & slot_valid);
+    lemma[45] = !(slot_valid[1] && slot_last[0]) || slot_first[1];
+    lemma[46] = !dut.u_drain.pending_valid_q || !dut.u_drain.words_valid_q;
+    lemma[47] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) || dut.u_drain.read_two_q;
+    lemma[48] = !(dut.u_drain.reading_q && dut.u_drain.read_second_q) || !dut.u_drain.words_valid_q;
+    lemma[49] = ((slot_first & slot_last & slot_valid) == '0);
+    lemma[50] = !(slot_valid[1] && slot_last[0] && slot_last[1]);
+    lemma[51] = !packer_last || (dut.u_packer.fill_q != '0);
+    lemma[52] = !(dut.u_packer.in_data_q && (cut_held == PTR_W'(1))) || |(slot_first & slot_valid);
   end
 
   // Chosen event of the order proof
