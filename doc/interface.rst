@@ -586,8 +586,10 @@ run in progress.
 
 A run that starts with crossing ``s`` plays crossing ``s + i`` from test-memory
 crossing ``i`` (once) or ``i mod P`` (loop). A run without loop ends after
-crossing ``s + P - 1``. Every crossing of the timer counts, including the
-re-locking crossing after a resync.
+crossing ``s + P - 1``. Crossings are counted by the timer, not by their
+crossing numbers, so a BCR does not move a run. Every crossing of the timer
+counts, including the re-locking crossing after a resync. When a re-lock cuts a
+played crossing short, its remaining beats are not played, as for ADC beats.
 
 Beat ``k`` of a played crossing ``n`` is processed exactly as if ``adc_data``
 had held it with ``adc_valid`` high in cycle ``T(n) + k``. The ADC data of a
@@ -604,35 +606,56 @@ A run starts in one of two ways.
 
 * A write of 1 to ``PLAYBACK_CMD.START`` with access cycle ``c`` starts a run
   with the first crossing ``s`` for which ``c`` is at or before ``T(s) - 2``.
+  It has no effect when ``STATUS.PLAYBACK`` is set in cycle ``c`` or ``c + 1``.
   ``STATUS.PLAYBACK_ARMED`` is not changed.
 * A write of 1 to ``PLAYBACK_CMD.ARM`` sets ``STATUS.PLAYBACK_ARMED``. An
   accepted test pulse in crossing ``t`` while armed starts a run with crossing
   ``s = t + 1`` and clears ``STATUS.PLAYBACK_ARMED``. The pulse finds playback
   armed when the access cycle of the ``ARM`` write is at or before ``T(t)``.
+  It has no effect when ``STATUS.PLAYBACK`` is set in cycle ``T(t) + 1``, so a
+  pulse in the first crossing after a run can start the next run.
+
+A write with both ``START`` and ``ARM`` set starts a run and arms playback for
+a later test pulse. ``PLAYBACK_CFG`` is taken in the access cycle of the
+``START`` write, or in cycle ``T(t)`` for a run started by a test pulse, and a
+write to it with its access cycle at or before that cycle applies to the run.
 
 A write of 1 to ``PLAYBACK_CMD.STOP`` with access cycle ``c`` clears
-``STATUS.PLAYBACK_ARMED`` and ends a run in progress, so that the first
-crossing ``e`` for which ``c`` is at or before ``T(e) - 2`` and every later
-crossing come from the ADC again. A write with ``STOP`` set ignores its other
-bits. While a run is in progress, ``START`` and test pulses have no effect and
-``ARM`` arms playback for a later test pulse.
+``STATUS.PLAYBACK_ARMED`` and ends a run, whether it is playing or has been
+started and not yet played, so that the first crossing ``e`` for which ``c`` is
+at or before ``T(e) - 2`` and every later crossing come from the ADC again. A
+``STOP`` with access cycle at or before ``T(t)`` also keeps the test pulse of
+crossing ``t`` from starting a run. A write with ``STOP`` set ignores its other
+bits. During a run, ``ARM`` arms playback for a test pulse after the run.
 
-``STATUS.PLAYBACK`` is set from the cycle after the start (``c + 1`` for a
-``START`` write, ``T(t) + 2`` for a test pulse) up to and including cycle
-``T(e)``, where ``e`` is the first crossing after the run that is not played.
-``rst_n`` ends a run and disarms playback.
+``STATUS.PLAYBACK`` is set from cycle ``c + 2`` for a run started by a
+``START`` write, or ``T(t) + 2`` for a run started by a test pulse, up to and
+including cycle ``T(e)``, where ``e`` is the first crossing after the run that
+is not played. This holds for a run that a ``STOP`` ends before it plays.
+
+``rst_n`` ends a run and disarms playback. A ``PLAYBACK_CMD`` write whose
+access cycle comes while ``rst_n`` is low completes with PSLVERR and changes
+nothing.
 
 Test memory
 -----------
 
 Word ``w`` (0 to 11) of beat ``k`` of test-memory crossing ``x`` (0 to 31) is
 at ``0x80000 + 0x40*(8x + k) + 4w`` and holds bits ``[32w +: 32]`` of the beat.
-In the small build only beats 0 and 1 exist. A test-memory access whose first
-access cycle sees ``STATUS.PLAYBACK`` set, or that comes while ``rst_n`` is low,
-completes with PSLVERR and changes nothing. Any other access has ``pready``
-high at most 4 cycles after its first access cycle, and a write is complete
-when ``pready`` rises. The test memory is not reset and holds undefined data
-until written.
+In the small build only beats 0 and 1 exist. Words 12 to 15, and beats 2 to 7
+in the small build, are unmapped and give PSLVERR. A test-memory access whose
+first access cycle sees ``STATUS.PLAYBACK`` set, or comes while ``rst_n`` is
+low, completes with PSLVERR in that cycle and changes nothing. Any other access
+has ``pready`` high at most 4 cycles after its first access cycle, and a write
+is complete when ``pready`` rises. An access in flight when ``rst_n`` falls
+completes with PSLVERR in the first cycle of the reset, and the word it writes
+holds its old or its new value. The test memory is not reset and holds
+undefined data until written.
+
+A test pulse in the crossing in which a resync re-locks the timer can start a
+run with the re-locking crossing itself. A test-memory write admitted in cycle
+``T(t) + 1`` can then meet the read of the first played beat, and the order of
+the two is free, so that beat is played with the old or the new word.
 
 Registers
 =========
@@ -781,7 +804,8 @@ before the cycle given.
    LANE_MODE, LANE_CONST                       ``frame_start - 4``
    ORBIT_LEN, BCR_OFFSET                       ``T(n) - 1``
    PLAYBACK_CMD (START, STOP)                  ``T(n) - 2``
-   PLAYBACK_CFG                                Taken when a run starts
+   PLAYBACK_CMD (ARM, for a test pulse)        ``T(t)``
+   PLAYBACK_CFG                                START access cycle, or ``T(t)``
    ==========================================  ==================================
 
 Configuration protection
@@ -816,7 +840,9 @@ following table.
    Freeze trigger while frozen                     No effect
    Unfreeze while events wait to be copied         Unfreeze held until they are copied
    START or test pulse during a playback run       No effect
+   START write and test pulse, same crossing       One run, from the same crossing, and ARMED cleared
    STOP and START or ARM in one write              STOP wins, playback stopped and disarmed
    ARM write and test pulse                        The pulse starts a run if the write's access cycle is at or before ``T(t)``
-   Test-memory access and the start of a run       The access completes before the first played beat is read
+   STOP write and test pulse                       No run if the write's access cycle is at or before ``T(t)``, else the run ends before it plays
+   Test-memory access and the start of a run       The access completes before the first played beat is read, except at a re-lock (section Playback)
    ==============================================  ==================================================
