@@ -24,9 +24,12 @@ FIR_TB_LIST     := dv/fir_tb/btp_fir_tb.f
 READOUT_TB_LIST := dv/readout_tb/btp_readout_tb.f
 SIM_SOURCES     := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
+# SIM_CFLAGS goes to the run-time code only. The initialisation code, which
+# holds one call per coverage point, stays at -O0 because GCC takes many
+# minutes over it at -O1.
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
                        --x-initial unique --x-assign unique \
-                       -O2 --output-split 20000 -CFLAGS $(SIM_CFLAGS)
+                       -O2 --output-split 20000 -MAKEFLAGS OPT_FAST=$(SIM_CFLAGS)
 COVERAGE_FLAGS      := --coverage-line --coverage-user dv/tb/btp_coverage.vlt
 
 # Coverage builds live beside the plain ones, under a cov_ prefix
