@@ -244,7 +244,8 @@ Lines and branches are counted as follows.
 * Verilator places one coverage point on each block of statements, not on
   each line. A line is counted as ``verilator_coverage --write-info`` exports
   it: every source line that a block spans is one line, covered when the
-  block ran in any instance.
+  block ran in any instance. Continuous assignments and declarations carry
+  no line point.
 * A branch is one arm of a decision: both arms of every ``if`` (an ``if``
   without ``else`` has an empty else arm), every ``else if`` arm, every
   ``case`` item and both arms of every conditional operator. Each arm counts
@@ -257,6 +258,26 @@ its branches. Every cover point of ``btp_cover`` must be hit in each build.
 A build that misses the goal or a cover point fails ``make coverage``, unless
 the miss is in the known-issues list (``dv/tests/known_failures.txt``), in
 which case it is printed with its reason.
+
+Results
+=======
+
+The figures below were measured by ``make coverage`` on seed 1, with all 27
+top-level tests and both unit testbenches passing in each build. No line is
+excluded. The misses in the table are in the known-issues list.
+
+.. table:: Coverage results
+
+   ==============================  ===========================  ===========================
+   Figure                          Large                        Small
+   ==============================  ===========================  ===========================
+   RTL lines (goal 90 %)           97.8 % (1,325 of 1,355)      97.8 % (1,333 of 1,363)
+   RTL branches (goal 90 %)        99.2 % (525 of 529)          99.3 % (535 of 539)
+   Lowest file, lines              ``btp_spy_history`` 90.6 %   ``btp_spy_history`` 90.6 %
+   Cover bins hit                  56 of 65                     52 of 60
+   Resync phases never hit         1, 6, 7, 10                  1, 4, 10
+   Other cover points missed       Reset in transfer, playback  Reset in transfer, playback
+   ==============================  ===========================  ===========================
 
 Runs
 ====

@@ -234,8 +234,10 @@ def main():
     waivers = load_waivers(WAIVERS)
     known = load_known_issues(KNOWN_ISSUES)
     failed = False
+    listed_total = 0
     for build in args.builds:
         problems, listed = report_build(build, args.build_dir, waivers, known)
+        listed_total += len(listed)
         for text in listed:
             print(f"{build}: {text}")
         for text in problems:
@@ -246,7 +248,10 @@ def main():
     for waiver in waivers:
         if not waiver["used"]:
             print(f"exclusion {waiver['text']} matches no coverage point in these builds")
-    print("coverage: " + ("FAILED" if failed else "passed"))
+    summary = "FAILED" if failed else "passed"
+    if listed_total:
+        summary += f", {listed_total} misses listed as known issues"
+    print(f"coverage: {summary}")
     return 1 if failed else 0
 
 

@@ -83,6 +83,7 @@ The figures below were measured with the make target named in each row.
 | Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
 | Cells and macros, large build after synthesis | | 540,333 cells and 151 fakeram macros (control 269,481, FIR 136,209, ingress 51,167, readout 28,053, peak 24,860, history 15,504, framer 14,895) | `make synth` |
 | Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
+| RTL line and branch coverage, both builds | 90 % each | lines 97.8 % (large and small), branches 99.2 % (large), 99.3 % (small), no exclusions | `make coverage` |
 | One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
 
 ## Known issues
@@ -92,7 +93,8 @@ The figures below were measured with the make target named in each row.
 | Playback from the test memory is not built | The test-memory window and playback registers complete with PSLVERR. |
 | Power ratio not measured | `make power` maps the RTL activity onto the synthesized netlist, and only the 675 port pins match, so it stops without a figure. A gate-level simulation of the netlist is needed. |
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
-| No coverage or formal runs | Not yet set up. |
+| No formal runs | `make formal` is not set up yet, so that step of `make ci` fails. |
+| Cover points missed | No test sends a resync in timer phases 1 and 10 (both builds), 6 and 7 (large build) or 4 (small build), and none lowers `presetn` during an APB transfer. The four playback cover points wait for playback. |
 | CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
