@@ -135,9 +135,13 @@ test-raw-load: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= ingress fir peak framer control history readout
 
+# At most MUTANT_LARGE_BUILDS builds of the large top-level testbench at once
+MUTANT_LARGE_BUILDS ?= 1
+
 mutants:
 	$(PYTHON) dv/scripts/btp_mutants.py run --table dv/mutants.tsv \
-	  --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --units $(MUTANT_UNITS)
+	  --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --units $(MUTANT_UNITS) \
+	  --seed $(SEED) --large-builds $(MUTANT_LARGE_BUILDS)
 
 # Tests run against each unit's mutants, and the units and count of a new draw
 MUTANT_TESTS ?= ingress=masks+random+consecutive fir=fir_unit+consecutive+numpy \

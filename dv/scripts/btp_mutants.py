@@ -13,6 +13,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 
 UNIT_FILES = {
     "ingress": "rtl/ingress/*.sv",
@@ -56,7 +57,7 @@ SKIP_LINE = re.compile(
 
 KNOWN_FAILURES = "dv/tests/known_failures.txt"
 
-FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "waiver", "proof"]
 
 
 def candidate_lines(unit):
@@ -131,7 +132,8 @@ def draw(args):
     for line_class, (unit, path, number, text) in drawn:
         rows.append({"id": str(next_id), "unit": unit, "class": line_class, "file": path,
                      "line": str(number), "old": text.strip(),
-                     "new": mutate(text).strip(), "test": tests[unit], "waiver": ""})
+                     "new": mutate(text).strip(), "test": tests[unit], "waiver": "",
+                     "proof": ""})
         next_id += 1
     with open(args.table, "w", encoding="utf-8", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL.\n")
@@ -142,45 +144,238 @@ def draw(args):
     return 0
 
 
-def run_row(row, build_dir, seed):
-    work = os.path.join(build_dir, f"m{int(row['id']):03d}")
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(folder, os.path.join(work, folder))
-    shutil.copy("Makefile", work)
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+# Builds are tried small first, because a kill in either shipped build counts
+# and the small testbench is the cheaper one to run. Unit testbenches come
+# before the top level in each build.
+BUILDS = ("small", "large")
+BINARIES = {
+    "fir_unit": "fir_obj/Vbtp_fir_tb",
+    "readout_unit": "readout_obj/Vbtp_readout_tb",
+}
+TOP_BINARY = "obj/Vbtp_tb"
+RTL_LISTS = {"large": "rtl/btp_large.f", "small": "rtl/btp_small.f"}
+BUILD_TIMEOUT_S = 1800
+TEST_TIMEOUT_S = 900
 
-    # Apply the fault to the copy
-    target = os.path.join(work, row["file"])
-    with open(target, encoding="utf-8") as handle:
+
+def binary_of(test):
+    return BINARIES.get(test, TOP_BINARY)
+
+
+def mutated_lines(row):
+    with open(row["file"], encoding="utf-8") as handle:
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         # The line may have moved; a unique match elsewhere in the file is used
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone", ""
+            return None
         index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    with open(target, "w", encoding="utf-8") as handle:
-        handle.writelines(lines)
+    return lines
 
-    # Build and run the chosen test
-    build = "large"
-    outcome, log = "survived", ""
-    for test in row["test"].split("+"):
-        command = ["make", "-s", "-C", work, "BUILD_DIR=build", "SIM_CFLAGS=-O0",
-                   f"SEED={seed}", "JOBS=1", "test-one", f"TEST={test}", f"BUILD={build}"]
-        result = subprocess.run(command, capture_output=True, text=True, check=False,
-                                timeout=3600)
-        log += result.stdout + result.stderr
-        if "BUILD FAILED" in log:
-            return row, "build error", log
+
+def write_file_lists(work, row):
+    """File lists of both builds with the mutated copy in place of the original."""
+    lists = {}
+    for build, source in RTL_LISTS.items():
+        with open(source, encoding="utf-8") as handle:
+            text = handle.read()
+        entries = text.split()
+        if entries.count(row["file"]) != 1:
+            raise RuntimeError(f"{row['file']} is not listed once in {source}")
+        lists[build] = os.path.join(work, f"{build}.f")
+        with open(lists[build], "w", encoding="utf-8") as handle:
+            for entry in entries:
+                handle.write((os.path.join(work, entry) if entry == row["file"] else entry) + "\n")
+    return lists
+
+
+class Runner:
+    def __init__(self, args):
+        self.build_dir = args.build_dir
+        self.seed = args.seed
+        self.large_builds = threading.Semaphore(args.large_builds)
+        self.locks = {}
+        self.locks_guard = threading.Lock()
+        self.results = {}
+        self.env = dict(os.environ)
+        if shutil.which("ccache"):
+            self.env["OBJCACHE"] = "ccache"
+            self.env["CCACHE_DIR"] = os.path.abspath(os.path.join(self.build_dir, "ccache"))
+            self.env["CCACHE_BASEDIR"] = os.getcwd()
+            self.env["CCACHE_NOHASHDIR"] = "1"
+        else:
+            print("ccache not found: every build compiles from scratch", flush=True)
+
+    def once(self, key, function):
+        """Runs function once per key, other threads wait for its result."""
+        with self.locks_guard:
+            lock = self.locks.setdefault(key, threading.Lock())
+        with lock:
+            if key not in self.results:
+                self.results[key] = function()
+            return self.results[key]
+
+    def build(self, work, build, binary, rtl_list, log):
+        """Path of the built binary, or None after a build error or time-out."""
+        target = os.path.join(work, build, binary)
+        command = ["make", "-s", f"BUILD_DIR={work}", f"RTL_LIST_{build}={rtl_list}",
+                   "SIM_CFLAGS=-O0", target]
+        large_top = build == "large" and binary == TOP_BINARY
+        if large_top:
+            self.large_builds.acquire()
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, check=False,
+                                    env=self.env, timeout=BUILD_TIMEOUT_S)
+            log.append(result.stdout + result.stderr)
+            ok = result.returncode == 0 and os.path.exists(target)
+        except subprocess.TimeoutExpired:
+            log.append(f"build of {target} passed the wall-clock limit of {BUILD_TIMEOUT_S} s\n")
+            ok = False
+        finally:
+            if large_top:
+                self.large_builds.release()
+        return target if ok else None
+
+    def vectors(self, build):
+        folder = os.path.join(self.build_dir, "ref")
+        command = ["make", "-s", f"BUILD_DIR={folder}", f"SEED={self.seed}", f"vectors-{build}"]
+        result = subprocess.run(command, capture_output=True, text=True, check=False)
         if result.returncode != 0:
-            outcome = f"killed by {test}"
-            break
-    return row, outcome, log
+            return None
+        return os.path.abspath(os.path.join(folder, build, "vectors"))
+
+    def run_test(self, binary, build, test, log):
+        """pass, fail (the testbench or an assertion reported a failure), or why not judged."""
+        vectors = self.once(("vectors", build), lambda: self.vectors(build))
+        if vectors is None:
+            return f"vectors of the {build} build could not be made"
+        command = [binary, f"+seed={self.seed}", f"+vectors={vectors}",
+                   "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
+        if binary.endswith(TOP_BINARY):
+            command.insert(1, f"+test={test}")
+        try:
+            result = subprocess.run(command, capture_output=True, text=True, check=False,
+                                    timeout=TEST_TIMEOUT_S)
+        except subprocess.TimeoutExpired:
+            log.append(f"{build} {test}: wall-clock limit of {TEST_TIMEOUT_S} s reached\n")
+            return "time-out"
+        output = result.stdout + result.stderr
+        log.append(f"{build} {test}: exit {result.returncode}\n{output}")
+        if result.returncode == 0 and re.search(rf"^TEST PASSED {test}\b", output, re.MULTILINE):
+            return "pass"
+        # A failed bound assertion stops the simulation before the summary line
+        if re.search(rf"^TEST FAILED {test}\b", output, re.MULTILINE) or re.search(
+                r"^(\[\d+\] )?%Error: \S+: Assertion failed in ", output, re.MULTILINE):
+            return "fail"
+        return f"no test result (exit {result.returncode})"
+
+    def reference_binary(self, build, binary):
+        def make():
+            log = []
+            work = os.path.join(self.build_dir, "ref")
+            path = self.build(work, build, binary, RTL_LISTS[build], log)
+            name = binary.replace("/", "_")
+            with open(os.path.join(work, f"{build}_{name}.log"), "w", encoding="utf-8") as handle:
+                handle.write("".join(log))
+            return path
+        return self.once(("ref", build, binary), make)
+
+    def reference(self, build, test):
+        """The unmutated RTL must pass a test before that test can kill a mutant."""
+        def check():
+            log = []
+            work = os.path.join(self.build_dir, "ref")
+            binary = self.reference_binary(build, binary_of(test))
+            outcome = "build error" if binary is None else self.run_test(binary, build, test, log)
+            with open(os.path.join(work, f"{build}_{test}.log"), "w", encoding="utf-8") as handle:
+                handle.write("".join(log))
+            return outcome
+        return self.once(("pass", build, test), check)
+
+    def prove(self, row, work, lists, log):
+        """eqy on both builds: the unit as drawn against the mutated copy."""
+        with open(row["proof"], encoding="utf-8") as handle:
+            template = handle.read()
+        for build in BUILDS:
+            config = os.path.join(work, f"eqy_{build}.eqy")
+            with open(config, "w", encoding="utf-8") as handle:
+                handle.write(template.replace("{rtl_list}", RTL_LISTS[build])
+                             .replace("{gate_list}", lists[build]))
+            command = ["eqy", "-f", "-d", os.path.join(work, f"eqy_{build}"), config]
+            env = dict(self.env, TMPDIR="/tmp")
+            try:
+                result = subprocess.run(command, capture_output=True, text=True, check=False,
+                                        env=env, timeout=BUILD_TIMEOUT_S)
+            except (OSError, subprocess.TimeoutExpired) as error:
+                log.append(f"eqy {build}: {error}\n")
+                return False
+            log.append(f"eqy {build}: exit {result.returncode}\n{result.stdout}{result.stderr}")
+            if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+                return False
+        return True
+
+    def judge(self, row):
+        work = os.path.join(self.build_dir, f"m{int(row['id']):03d}")
+        shutil.rmtree(work, ignore_errors=True)
+        os.makedirs(work)
+        log = []
+
+        # Fault applied to a copy of the file
+        lines = mutated_lines(row)
+        if lines is None:
+            return row, "line gone", ""
+        target = os.path.join(work, row["file"])
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        with open(target, "w", encoding="utf-8") as handle:
+            handle.writelines(lines)
+        lists = write_file_lists(work, row)
+
+        # A proved equivalence needs no test
+        proof_failed = False
+        if row.get("proof"):
+            if self.prove(row, work, lists, log):
+                return row, "proved equivalent", "".join(log)
+            proof_failed = True
+
+        # Cheapest test first, stop at the first kill
+        tests = row["test"].split("+")
+        outcome = "survived"
+        for build in BUILDS:
+            ordered = [t for t in tests if t in BINARIES] + [t for t in tests if t not in BINARIES]
+            for test in ordered:
+                binary = self.once(("mutant", row["id"], build, binary_of(test)), lambda: self.build(
+                    work, build, binary_of(test), lists[build], log))
+                if binary is None:
+                    outcome = f"build error ({build} {binary_of(test)})"
+                    break
+                result = self.run_test(binary, build, test, log)
+                if result == "pass":
+                    continue
+                if result != "fail":
+                    outcome = f"not judged: {build} {test}: {result}"
+                    break
+                reference = self.reference(build, test)
+                if reference != "pass":
+                    outcome = f"not judged: {build} {test} fails on the unmutated RTL ({reference})"
+                else:
+                    outcome = f"killed by {test} ({build})"
+                break
+            if outcome != "survived":
+                break
+        if outcome == "survived" and proof_failed:
+            outcome = "proof failed"
+
+        # Only the logs are kept
+        for build in BUILDS:
+            shutil.rmtree(os.path.join(work, build), ignore_errors=True)
+        return row, outcome, "".join(log)
 
 
 def run(args):
@@ -189,10 +384,20 @@ def run(args):
         print(f"no mutants in {args.table}")
         return 1
     selected = [row for row in rows if row["unit"] in args.units]
+    if args.ids:
+        selected = [row for row in selected if row["id"] in args.ids]
     os.makedirs(args.build_dir, exist_ok=True)
-    survivors, problems, killed = [], [], 0
+    runner = Runner(args)
+    survivors, problems, killed, proved = [], [], 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args.build_dir, args.seed) for row in selected]
+        # Unmutated builds first, so that every mutant build finds its unchanged
+        # objects in the compiler cache. The large one holds the large-build
+        # slot, so large mutant builds start after it.
+        warm = [pool.submit(runner.reference_binary, "small", binary)
+                for binary in (TOP_BINARY, *BINARIES.values())]
+        pool.submit(runner.reference_binary, "large", TOP_BINARY)
+        concurrent.futures.wait(warm)
+        futures = [pool.submit(runner.judge, row) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log = future.result()
             with open(os.path.join(args.build_dir, f"m{int(row['id']):03d}.log"), "w",
@@ -202,6 +407,8 @@ def run(args):
                   flush=True)
             if outcome.startswith("killed"):
                 killed += 1
+            elif outcome == "proved equivalent":
+                proved += 1
             elif outcome == "survived":
                 survivors.append(row)
             else:
@@ -218,9 +425,9 @@ def run(args):
         print(f"survivor {row['id']} has no test, proof or listing")
     for row, outcome in problems:
         print(f"mutant {row['id']} could not be judged: {outcome}")
-    print(f"mutants: {killed} killed, {len(survivors)} survived ({len(waived)} waived, "
-          f"{len(listed)} listed as known issues), {len(problems)} not run, "
-          f"of {len(selected)} selected")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {len(survivors)} survived "
+          f"({len(waived)} waived, {len(listed)} listed as known issues), "
+          f"{len(problems)} not judged, of {len(selected)} selected")
     return 1 if unwaived or problems or len(waived) > 2 else 0
 
 
@@ -239,6 +446,9 @@ def main():
     run_parser.add_argument("--units", nargs="+", default=list(UNIT_FILES))
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--seed", type=int, default=1)
+    run_parser.add_argument("--large-builds", type=int, default=1,
+                            help="large top-level builds at the same time")
+    run_parser.add_argument("--ids", nargs="*", default=[], help="only these rows")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
