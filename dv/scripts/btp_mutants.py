@@ -359,11 +359,11 @@ class Runner:
                 if result == "pass":
                     continue
                 if result != "fail":
-                    outcome = f"not judged: {build} {test}: {result}"
+                    outcome = f"{build} {test}: {result}"
                     break
                 reference = self.reference(build, test)
                 if reference != "pass":
-                    outcome = f"not judged: {build} {test} fails on the unmutated RTL ({reference})"
+                    outcome = f"{build} {test} fails on the unmutated RTL ({reference})"
                 else:
                     outcome = f"killed by {test} ({build})"
                 break
