@@ -72,7 +72,7 @@ def failures(figures):
     if figures["drc"] != 0:
         failed.append("router DRC violations")
     for corner in ("slow", "fast"):
-        if figures[f"{corner}_setup"] < 0 or figures[f"{corner}_tns"] < 0:
+        if min(figures[f"{corner}_setup"], figures[f"{corner}_wns"], figures[f"{corner}_tns"]) < 0:
             failed.append(f"{corner} setup")
         if figures[f"{corner}_hold"] < 0:
             failed.append(f"{corner} hold")
@@ -86,7 +86,7 @@ def main():
     args = parser.parse_args()
 
     header = (f"{'unit':10} {'build':6} {'cells':>7} {'macros':>6} {'area um2':>9} {'nets':>6} {'unrouted':>8} "
-              f"{'DRC':>4} {'WNS SS':>7} {'TNS SS':>7} {'hold SS':>7} {'WNS FF':>7} {'TNS FF':>7} "
+              f"{'DRC':>4} {'setup SS':>8} {'TNS SS':>7} {'hold SS':>7} {'setup FF':>8} {'TNS FF':>7} "
               f"{'hold FF':>7} {'hours':>5} {'GB':>5}  result")
     print(header)
     status = 0
@@ -101,8 +101,8 @@ def main():
         failed = failures(f)
         status |= bool(failed)
         print(f"{unit:10} {build:6} {f['cells']:>7.0f} {f['macros']:>6.0f} {f['area']:>9.0f} {f['nets']:>6.0f} "
-              f"{f['unrouted']:>8.0f} {f['drc']:>4.0f} {f['slow_setup']:>7.1f} {f['slow_tns']:>7.1f} "
-              f"{f['slow_hold']:>7.1f} {f['fast_setup']:>7.1f} {f['fast_tns']:>7.1f} "
+              f"{f['unrouted']:>8.0f} {f['drc']:>4.0f} {f['slow_setup']:>8.1f} {f['slow_tns']:>7.1f} "
+              f"{f['slow_hold']:>7.1f} {f['fast_setup']:>8.1f} {f['fast_tns']:>7.1f} "
               f"{f['fast_hold']:>7.1f} {f['hours']:>5.2f} {f['memory_gb']:>5.1f}  "
               + ("FAIL (" + ", ".join(failed) + ")" if failed else "PASS"))
     return status
