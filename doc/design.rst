@@ -183,13 +183,19 @@ next cycle, the cycle in which the input register would hold the ADC beat,
 and a multiplexer after the register passes it on. A played beat loads no
 input-register slice and does not depend on ``adc_valid``.
 
-An APB access over ``test_access`` is granted in a cycle without a played
-read and acknowledged two cycles later, with the read data registered.
-Control refuses accesses while ``STATUS.PLAYBACK`` is set, so a played read
-and an access meet only when a re-lock starts a run in the cycle after its
-test pulse. The access then waits until the beats of that crossing have been
-read, which takes longer than the access time of the specification and breaks
-its rule that such an access completes before the first played beat is read.
+An APB access over ``test_access`` is granted when its word RAM is not read
+by playback in that cycle, and acknowledged two cycles later, with the read
+data registered. Control refuses accesses while ``STATUS.PLAYBACK`` is set, so
+a played read and an access meet only when a re-lock starts a run one or two
+cycles after its test pulse. A write is then parked in a one-word buffer and
+acknowledged on time, and the buffer is written in the first cycle its word
+RAM is free, so the first played crossing sees the old or the new word. A read
+waits for its word instead, which can take longer than the access time of the
+specification.
+
+``PLAYBACK_CFG`` is taken from a copy delayed by one cycle, so a run gets the
+value of the access cycle of its ``START`` write, or of cycle ``T(t)`` for a
+test pulse.
 
 FIR array
 =========
@@ -260,17 +266,21 @@ request, and the crossing timer (``u_timer``) holds the rest of the status.
 
 The test memory and the two histories share one port module,
 ``btp_ctrl_mem_port``. It checks in the first access cycle whether the access
-is allowed (history frozen, or no playback run for the test memory) and
-answers a refused access with PSLVERR in the next cycle. Its request is reset
-by ``rst_n`` only, so a request cut by ``presetn`` still runs to its
-acknowledge, and the next access waits for it.
+is allowed (history frozen, or no playback run for the test memory). A refused
+history read completes with PSLVERR in the next cycle. A refused test-memory
+access, and one in flight when ``rst_n`` falls, completes with PSLVERR in the
+same cycle, so ``play.running`` and ``rst_n`` reach ``pready`` and ``pslverr``
+through gates after the response register. The request is reset by ``rst_n``
+only, so a request cut by ``presetn`` still runs to its acknowledge, and the
+next access waits for it.
 
 ``STATUS.PLAYBACK`` and ``STATUS.PLAYBACK_ARMED`` are the registers
 ``play.running`` and ``play.armed`` of ingress. They are merged into the read
 data in the access cycle, because control has no next-cycle value of them.
 A ``PLAYBACK_CMD`` write gives one-cycle ``play.arm``, ``play.start`` or
 ``play.stop`` pulses in the cycle after its access cycle. A write whose access
-cycle sees ``rst_n`` low gives no pulse.
+cycle sees ``rst_n`` low gives no pulse and completes with PSLVERR, which is
+added to the registered response in that cycle.
 
 The register MASK0 is the instance ``u_control.u_regs.u_mask0`` of
 ``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Each copy is a

@@ -103,6 +103,10 @@ module btp_control
   logic                                      window_done;
   logic                                      window_error;
   logic [  APB_DATA_W-1:0]                   window_rdata;
+  logic                                      window_refused;
+  logic                                      apb_ready;
+  logic                                      apb_error;
+  logic [  APB_DATA_W-1:0]                   apb_rdata;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -116,9 +120,9 @@ module btp_control
       .pwrite               (pwrite),
       .paddr                (paddr),
       .pwdata               (pwdata),
-      .prdata               (prdata),
-      .pready               (pready),
-      .pslverr              (pslverr),
+      .prdata               (apb_rdata),
+      .pready               (apb_ready),
+      .pslverr              (apb_error),
       .window_hit           (window_hit),
       .window_fault         (window_fault),
       .window_start         (window_start),
@@ -230,11 +234,21 @@ module btp_control
       .done       (window_done),
       .error      (window_error),
       .rdata      (window_rdata),
+      .refused    (window_refused),
       .lut_access (lut_access),
       .test_access(test_access),
       .raw_access (raw_access),
       .spy_access (spy_access)
   );
+
+  // A refused test-memory access completes in the cycle it is refused, beside
+  // the registered response of the slave
+  logic refuse_now;
+
+  assign refuse_now = presetn && window_refused;
+  assign pready     = apb_ready || refuse_now;
+  assign pslverr    = apb_error || refuse_now;
+  assign prdata     = refuse_now ? '0 : apb_rdata;
 
   // ---------------------------------------------------------------------------
   // Configuration registers

@@ -462,6 +462,8 @@ module btp_ctrl_apb
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  status_read_q;
+  logic                  command_write_q;
+  logic                  command_refused;
   logic [APB_DATA_W-1:0] playback_status;
 
   always_ff @(posedge clk) begin
@@ -487,11 +489,16 @@ module btp_ctrl_apb
   // because the run state is kept in ingress and has no next-cycle value here.
   always_ff @(posedge clk) begin
     if (!presetn) begin
-      status_read_q <= 1'b0;
+      status_read_q   <= 1'b0;
+      command_write_q <= 1'b0;
     end else if (setup) begin
-      status_read_q <= !pwrite && (target == TARGET_GLOBAL) && (offset == OFFSET_STATUS);
+      status_read_q   <= !pwrite && (target == TARGET_GLOBAL) && (offset == OFFSET_STATUS);
+      command_write_q <= pwrite && (target == TARGET_GLOBAL) && (offset == OFFSET_PLAYBACK_CMD);
     end
   end
+
+  // A playback command refused in reset is known only in its access cycle
+  assign command_refused = command_write_q && pready_q && !rst_n;
 
   always_comb begin
     playback_status                        = '0;
@@ -501,7 +508,7 @@ module btp_ctrl_apb
 
   // presetn gates the outputs in its first cycle, before the registers clear
   assign pready  = presetn && pready_q;
-  assign pslverr = presetn && pslverr_q;
+  assign pslverr = presetn && (pslverr_q || command_refused);
   assign prdata  = presetn ? (prdata_q | playback_status) : '0;
 
   // ---------------------------------------------------------------------------

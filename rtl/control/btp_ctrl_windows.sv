@@ -28,6 +28,7 @@ module btp_ctrl_windows
     output logic                  done,
     output logic                  error,
     output logic [APB_DATA_W-1:0] rdata,
+    output logic                  refused,
 
     // Memory ports
     btp_mem_if.master lut_access,
@@ -114,7 +115,8 @@ module btp_ctrl_windows
   // Test memory
   // ---------------------------------------------------------------------------
   // An access is refused while a playback run is in progress, so software
-  // never changes a crossing that is being played.
+  // never changes a crossing that is being played. A refusal, or an abort by
+  // rst_n, completes in the cycle it is seen, ahead of the response register.
   logic                  test_done;
   logic                  test_error;
   logic [APB_DATA_W-1:0] test_rdata;
@@ -208,10 +210,11 @@ module btp_ctrl_windows
   // Completion
   // ---------------------------------------------------------------------------
   // One transfer is in flight at a time, so at most one port completes
+  assign refused = test_done && test_error;
+
   always_comb begin
-    done = lut_done || test_done || raw_done || spy_done;
-    error = (lut_done && lut_abort) || (test_done && test_error) || (raw_done && raw_error)
-         || (spy_done && spy_error);
+    done  = lut_done || (test_done && !test_error) || raw_done || spy_done;
+    error = (lut_done && lut_abort) || (raw_done && raw_error) || (spy_done && spy_error);
     rdata = '0;
     if (lut_done && !write_q && !lut_abort) begin
       rdata = APB_DATA_W'(lut_access.rdata);

@@ -265,6 +265,7 @@ module btp_control_checker
   // Test memory access
   // ---------------------------------------------------------------------------
   logic test_setup;
+  logic test_pending_q;
 
   // An in-range test-memory address, decoded independently of the slave
   assign test_setup = psel && !penable && (paddr[19:14] == TEST_REGION) && (paddr[1:0] == 2'b00)
@@ -307,7 +308,22 @@ module btp_control_checker
 
   a_test_error_playing :
   assert property (@(posedge clk) disable iff (!presetn)
-    test_setup && rst_n ##1 (play_running || !rst_n) |=> pready && pslverr);
+    test_setup && rst_n ##1 (play_running || !rst_n) |-> pready && pslverr);
+
+  // An admitted access still waiting for pready
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      test_pending_q <= 1'b0;
+    end else if (test_setup) begin
+      test_pending_q <= 1'b1;
+    end else if (pready) begin
+      test_pending_q <= 1'b0;
+    end
+  end
+
+  a_test_abort_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    test_pending_q && !rst_n |-> pready && pslverr);
 
   // ---------------------------------------------------------------------------
   // Playback commands and status
@@ -325,6 +341,10 @@ module btp_control_checker
   )) && (play_stop == $past(
       command_write && pwdata[STOP_BIT]
   )));
+
+  a_play_command_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    psel && !penable && pwrite && (paddr == PLAYBACK_CMD_ADDR) ##1 !rst_n |-> pready && pslverr);
 
   a_test_pulse_phase :
   assert property (@(posedge clk) disable iff (!rst_n) play_test_pulse |-> locked && (phase == '0));
