@@ -305,6 +305,49 @@ task automatic test_playback();
   // Nothing changed by the refused accesses
   play_read_back(5, 1);
 
+  // Test-memory write meeting the start of a pulse run: the run plays the new value
+  for (int delta = 0; delta <= 1; delta++) begin
+    longint unsigned t_next;
+    logic [31:0] value;
+    value = play_image[0][0][31:0] ^ 32'h0000_0FFF;
+    play_config(1, 0);
+    apb.write_ok(PLAY_CMD, PLAY_ARM);
+    play_next_t0(t_next);
+    mark = cycle;
+    fork
+      cmd.send(CMD_TEST_PULSE, 0);
+      apb_at(t_next + longint'(delta), 1'b1, play_word_addr(0, 0, 0), value, data, error);
+    join
+    expect_true(!error, $sformatf("test-memory write with first access T(t) + %0d refused", delta));
+    if (!error) play_image[0][0][31:0] = value;
+    wait_cycles(X_FRAME_BEAT0 + 3 * PHASES);
+    expect_true(play_count_frames(mark, cycle, 1) == 1, "pulse run with a test-memory write");
+  end
+
+  // Missing ADC beats in played crossings are counted and do not change them
+  play_config(6, 0);
+  apb.write_ok(REG_INPUT_ERR_COUNT, 32'h0);
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(2);
+  adc.drop_valid_next(0);
+  wait_crossings(1);
+  adc.drop_valid_next(BEATS - 1);
+  wait_crossings(6);
+  apb.read_ok(REG_INPUT_ERR_COUNT, data);
+  expect_true(data == 2, $sformatf("INPUT_ERR_COUNT %0d after two missing beats", data));
+  apb.write_ok(REG_STATUS, 32'h0000_0200);
+
+  // Once run through a resync with a shifted strobe; the re-locking crossing counts
+  play_config(20, 0);
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(5);
+  adc.shift_next(3);
+  cmd.send(CMD_RESYNC, 6);
+  play_wait_idle(24);
+  play_expect_status(0, 0, "after a run through a re-lock");
+  wait_crossings(WARMUP_XINGS + 2);
+  apb.write_ok(REG_STATUS, 32'h0000_0200);
+
   // Played crossings give the energies of the same crossings from the ADC
   play_compare_live(memory, 22, 6);
 

@@ -107,6 +107,10 @@ task automatic test_playback_resets();
   expect_true(play_count_frames(mark, cycle, 1) == 0, "START survived the core reset");
   wait_crossings(WARMUP_XINGS);
 
+  // Crossing numbers restart at every core reset, so only the frames from here
+  // on are compared by number at the end.
+  mon.frames.delete();
+
   // APB reset in a loop run with an event streaming: the run and ARM survive,
   // and a test-memory write right after the reset is refused
   play_config(5, 1);
