@@ -151,6 +151,23 @@ task automatic test_playback_resets();
               "once run of 6 across the APB reset played %0d", play_count_frames(mark, cycle, 1)));
   play_expect_status(0, 0, "after the once run");
 
+  // APB reset between START and the first played crossing: the run starts
+  // with the settings of the START write
+  setup_channels(channels, adc.baseline, 9, 0);
+  wait_crossings(WARMUP_XINGS);
+  play_config(3, 0);
+  wait_crossings(1);
+  wait_phase(1);
+  mark = cycle;
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  play_reset_then_access(0, 3, 0, PLAY_CFG, 32'h0, data, error, rise);
+  expect_true(!error && data == 0, $sformatf("PLAYBACK_CFG %h after the APB reset", data));
+  wait_crossings(6);
+  wait_cycles(X_FRAME_BEAT0);
+  expect_true(play_count_frames(mark, cycle, 1) == 3, $sformatf(
+              "run of 3 started before an APB reset played %0d", play_count_frames(mark, cycle, 1)
+              ));
+
   // Test pulse starts a run again once configured
   setup_channels(channels, adc.baseline, 9, 0);
   play_config(3, 0);
