@@ -348,44 +348,6 @@ task automatic test_playback();
   wait_crossings(WARMUP_XINGS + 2);
   apb.write_ok(REG_STATUS, 32'h0000_0200);
 
-  // START and an armed test pulse in the last cycle of a run (T(e), the status
-  // still set) have no effect, and a START one cycle later starts the next run
-  begin
-    longint unsigned t_next;
-    longint unsigned t_end;
-    play_config(2, 0);
-    apb.write_ok(PLAY_CMD, PLAY_ARM);
-    play_next_t0(t_next);
-    mark = cycle;
-    play_command_at(t_next, PLAY_START);
-    t_end = t_next + 3 * PHASES;
-    fork
-      cmd.send(CMD_TEST_PULSE, 0);
-    join_none
-    wait_until_cycle(t_end - PHASES + 1);
-    fork
-      cmd.send(CMD_TEST_PULSE, 0);
-      play_command_at(t_end, PLAY_START);
-    join
-    wait_cycles(X_FRAME_BEAT0 + 4 * PHASES);
-    expect_true(play_count_frames(mark, cycle, 1) == 2, $sformatf(
-                "START and a pulse at T(e) of a run of 2: %0d crossings played",
-                play_count_frames(mark, cycle, 1)));
-    play_expect_status(0, 1, "after a pulse at T(e)");
-    play_config(1, 0);
-    play_next_t0(t_next);
-    mark = cycle;
-    play_command_at(t_next - 5, PLAY_START);
-    t_end = t_next + PHASES;
-    play_command_at(t_end + 1, PLAY_START);
-    wait_cycles(X_FRAME_BEAT0 + 3 * PHASES);
-    expect_true(play_span(mark, first, last) && first == t_next && last == t_end + PHASES &&
-                play_count_frames(mark, cycle, 1) == 2, $sformatf(
-                "runs started at T(s) - 5 and T(e) + 1: played T %0d to %0d, expected %0d and %0d",
-                first, last, t_next, t_end + PHASES));
-    apb.write_ok(PLAY_CMD, PLAY_STOP);
-  end
-
   // Accept whose look-back spans the last ADC crossing and the first played one
   play_config(4, 0);
   wait_phase(2);
@@ -410,4 +372,48 @@ task automatic test_playback();
   expect_read(PLAY_CFG, 32'h0000_0113);
   play_expect_status(0, 0, "after the once run");
   compare_kept_energies();
+
+  // A START, then an armed test pulse, in cycle T(e) of a run of 2, while the
+  // status still shows the run. Each has no effect, and a STOP after each
+  // brings model and design together again should one of them start a run.
+  for (int probe = 0; probe < 2; probe++) begin
+    longint unsigned t_next;
+    longint unsigned t_end;
+    play_config(2, 0);
+    if (probe == 1) apb.write_ok(PLAY_CMD, PLAY_ARM);
+    play_next_t0(t_next);
+    mark = cycle;
+    play_command_at(t_next, PLAY_START);
+    t_end = t_next + 3 * PHASES;
+    wait_until_cycle(t_end - PHASES + 1);
+    if (probe == 0) play_command_at(t_end, PLAY_START);
+    else cmd.send(CMD_TEST_PULSE, 0);
+    wait_cycles(X_FRAME_BEAT0 + 4 * PHASES);
+    expect_true(play_count_frames(mark, cycle, 1) == 2, $sformatf(
+                "%s at T(e) of a run of 2: %0d crossings played",
+                probe ? "test pulse" : "START",
+                play_count_frames(mark, cycle, 1)
+                ));
+    play_expect_status(0, probe == 1, probe ? "after a pulse at T(e)" : "after START at T(e)");
+    apb.write_ok(PLAY_CMD, PLAY_STOP);
+    play_wait_idle(4);
+    wait_cycles(X_FRAME_BEAT0 + 2 * PHASES);
+  end
+
+  // A START one cycle after T(e) starts the next run
+  begin
+    longint unsigned t_next;
+    longint unsigned t_end;
+    play_config(1, 0);
+    play_next_t0(t_next);
+    mark = cycle;
+    play_command_at(t_next - 5, PLAY_START);
+    t_end = t_next + PHASES;
+    play_command_at(t_end + 1, PLAY_START);
+    wait_cycles(X_FRAME_BEAT0 + 3 * PHASES);
+    expect_true(play_span(mark, first, last) && first == t_next && last == t_end + PHASES &&
+                play_count_frames(mark, cycle, 1) == 2, $sformatf(
+                "runs started at T(s) - 5 and T(e) + 1: played T %0d to %0d, expected %0d and %0d",
+                first, last, t_next, t_end + PHASES));
+  end
 endtask
