@@ -305,6 +305,58 @@ task automatic test_playback();
   // Nothing changed by the refused accesses
   play_read_back(5, 1);
 
+  // Test-memory write meeting the start of a pulse run: the run plays the new value
+  for (int delta = 0; delta <= 1; delta++) begin
+    longint unsigned t_next;
+    logic [31:0] value;
+    value = play_image[0][0][31:0] ^ 32'h0000_0FFF;
+    play_config(1, 0);
+    apb.write_ok(PLAY_CMD, PLAY_ARM);
+    play_next_t0(t_next);
+    mark = cycle;
+    fork
+      cmd.send(CMD_TEST_PULSE, 0);
+      apb_at(t_next + longint'(delta), 1'b1, play_word_addr(0, 0, 0), value, data, error);
+    join
+    expect_true(!error, $sformatf("test-memory write with first access T(t) + %0d refused", delta));
+    if (!error) play_image[0][0][31:0] = value;
+    wait_cycles(X_FRAME_BEAT0 + 3 * PHASES);
+    expect_true(play_count_frames(mark, cycle, 1) == 1, "pulse run with a test-memory write");
+  end
+
+  // Missing ADC beats in played crossings are counted and do not change them
+  play_config(6, 0);
+  apb.write_ok(REG_INPUT_ERR_COUNT, 32'h0);
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(2);
+  adc.drop_valid_next(0);
+  wait_crossings(1);
+  adc.drop_valid_next(BEATS - 1);
+  wait_crossings(6);
+  apb.read_ok(REG_INPUT_ERR_COUNT, data);
+  expect_true(data == 2, $sformatf("INPUT_ERR_COUNT %0d after two missing beats", data));
+  apb.write_ok(REG_STATUS, 32'h0000_0200);
+
+  // Once run through a resync with a shifted strobe; the re-locking crossing counts
+  play_config(20, 0);
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(5);
+  adc.shift_next(3);
+  cmd.send(CMD_RESYNC, 6);
+  play_wait_idle(24);
+  play_expect_status(0, 0, "after a run through a re-lock");
+  wait_crossings(WARMUP_XINGS + 2);
+  apb.write_ok(REG_STATUS, 32'h0000_0200);
+
+  // Accept whose look-back spans the last ADC crossing and the first played one
+  play_config(4, 0);
+  wait_phase(2);
+  apb.write_ok(PLAY_CMD, PLAY_START);
+  wait_crossings(1);
+  raw_accept();
+  raw_drain();
+  expect_true(model.raw.events[$].last_seen, "event across the run start not received");
+
   // Played crossings give the energies of the same crossings from the ADC
   play_compare_live(memory, 22, 6);
 
@@ -320,4 +372,48 @@ task automatic test_playback();
   expect_read(PLAY_CFG, 32'h0000_0113);
   play_expect_status(0, 0, "after the once run");
   compare_kept_energies();
+
+  // A START, then an armed test pulse, in cycle T(e) of a run of 2, while the
+  // status still shows the run. Each has no effect, and a STOP after each
+  // brings model and design together again should one of them start a run.
+  for (int probe = 0; probe < 2; probe++) begin
+    longint unsigned t_next;
+    longint unsigned t_end;
+    play_config(2, 0);
+    if (probe == 1) apb.write_ok(PLAY_CMD, PLAY_ARM);
+    play_next_t0(t_next);
+    mark = cycle;
+    play_command_at(t_next, PLAY_START);
+    t_end = t_next + 3 * PHASES;
+    wait_until_cycle(t_end - PHASES + 1);
+    if (probe == 0) play_command_at(t_end, PLAY_START);
+    else cmd.send(CMD_TEST_PULSE, 0);
+    wait_cycles(X_FRAME_BEAT0 + 4 * PHASES);
+    expect_true(play_count_frames(mark, cycle, 1) == 2, $sformatf(
+                "%s at T(e) of a run of 2: %0d crossings played",
+                probe ? "test pulse" : "START",
+                play_count_frames(mark, cycle, 1)
+                ));
+    play_expect_status(0, probe == 1, probe ? "after a pulse at T(e)" : "after START at T(e)");
+    apb.write_ok(PLAY_CMD, PLAY_STOP);
+    play_wait_idle(4);
+    wait_cycles(X_FRAME_BEAT0 + 2 * PHASES);
+  end
+
+  // A START one cycle after T(e) starts the next run
+  begin
+    longint unsigned t_next;
+    longint unsigned t_end;
+    play_config(1, 0);
+    play_next_t0(t_next);
+    mark = cycle;
+    play_command_at(t_next - 5, PLAY_START);
+    t_end = t_next + PHASES;
+    play_command_at(t_end + 1, PLAY_START);
+    wait_cycles(X_FRAME_BEAT0 + 3 * PHASES);
+    expect_true(play_span(mark, first, last) && first == t_next && last == t_end + PHASES &&
+                play_count_frames(mark, cycle, 1) == 2, $sformatf(
+                "runs started at T(s) - 5 and T(e) + 1: played T %0d to %0d, expected %0d and %0d",
+                first, last, t_next, t_end + PHASES));
+  end
 endtask
