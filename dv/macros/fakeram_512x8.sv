@@ -31,9 +31,11 @@ module fakeram_512x8 (
   end
 
   // Backdoor load
+  string key;
+
+  initial key = btp_macro_pkg::path_key($sformatf("%m"));
+
   initial begin
-    string key;
-    key = btp_macro_pkg::path_key($sformatf("%m"));
     forever begin
       @(btp_macro_pkg::load);
       if (btp_macro_pkg::images.exists(key)) begin

@@ -236,6 +236,9 @@ module btp_tb;
     logic [ENERGY_W-1:0] value;
   } lut_poke_t;
 
+  // With BTP_ASAP7 the LUT words sit in 512 x 8 macro tiles
+  localparam int unsigned LUT_TILE_DEPTH = 512;
+
   lut_poke_t   lut_pokes  [LUT_BANKS] [$];
   int unsigned lut_pending[LUT_BANKS];
 
@@ -247,7 +250,19 @@ module btp_tb;
         while (lut_pokes[bank].size() != 0) begin
           lut_poke_t poke;
           poke = lut_pokes[bank].pop_front();
+`ifdef BTP_ASAP7
+          btp_macro_pkg::store(
+              $sformatf(
+                  "btp_tb.dut.u_peak.g_bank[%0d].u_lut.g_macro.g_row[%0d].g_col[0].g_512x8.u_macro",
+                  bank,
+                  poke.word / LUT_TILE_DEPTH
+              ),
+              poke.word % LUT_TILE_DEPTH,
+              btp_macro_pkg::word_t'(poke.value)
+          );
+`else
           dut.u_peak.g_bank[bank].u_lut.mem[poke.word] = poke.value;
+`endif
         end
         lut_pending[bank] = 0;
       end
@@ -267,6 +282,14 @@ module btp_tb;
 
   task automatic flush_lut();
     for (int unsigned bank = 0; bank < LUT_BANKS; bank++) wait (lut_pending[bank] == 0);
+`ifdef BTP_ASAP7
+    ->btp_macro_pkg::load;
+    @(posedge clk);
+    if (btp_macro_pkg::images.num() != 0) begin
+      foreach (btp_macro_pkg::images[key]) tb_error($sformatf("LUT backdoor: no macro %s", key));
+      btp_macro_pkg::images.delete();
+    end
+`endif
   endtask
 
   task automatic load_lut(int channel, int entry, logic [ENERGY_W-1:0] value);
