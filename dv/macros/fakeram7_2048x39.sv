@@ -30,6 +30,14 @@ module fakeram7_2048x39 (
     end
   end
 
+  // The Liberty charges power on every clock edge, so the wrapper must gate the
+  // clock of a tile that is not accessed.
+  always @(posedge clk) begin
+    if (ce_in !== 1'b1) begin
+      $error("%m clocked without ce_in");
+    end
+  end
+
   // Backdoor load
   string key;
 
