@@ -27,7 +27,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j 4 -Wno-fatal \
 # -----------------------------------------------------------------------------
 # Top-level targets
 # -----------------------------------------------------------------------------
-.PHONY: all ci lint elab binaries test test-one vectors mutants mutants-draw synth power readout-rate test-raw-load clean
+.PHONY: all ci lint elab binaries test test-one test-asap7 netlist-test vectors mutants mutants-draw synth power readout-rate test-raw-load clean
 
 all: lint elab test
 
@@ -131,6 +131,27 @@ test-raw-load: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
 	done
 
 # -----------------------------------------------------------------------------
+# RTL with the ASAP7 macros and clock gates
+# -----------------------------------------------------------------------------
+ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+MACRO_LIST   := dv/macros/btp_macros.f
+ASAP7_TESTS  ?= smoke raw_freeze
+
+$(BUILD_DIR)/asap7/%/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
+	@mkdir -p $(BUILD_DIR)/asap7/$*
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN +define+BTP_ASAP7 --top-module btp_tb \
+	  -Idv/tests/cases -f $(RTL_LIST_$*) -f $(SVA_LIST) -f $(MACRO_LIST) -f $(TB_LIST) \
+	  -v $(ASAP7_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v -v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	  --Mdir $(BUILD_DIR)/asap7/$*/obj -o Vbtp_tb > $(BUILD_DIR)/asap7/$*/build.log 2>&1 \
+	  || (tail -n 40 $(BUILD_DIR)/asap7/$*/build.log; exit 1)
+
+test-asap7: $(foreach b,$(BUILDS),$(BUILD_DIR)/asap7/$(b)/obj/Vbtp_tb) $(addprefix vectors-,$(BUILDS))
+	@for b in $(BUILDS); do mkdir -p $(BUILD_DIR)/asap7/$$b; rm -rf $(BUILD_DIR)/asap7/$$b/vectors; cp -r $(BUILD_DIR)/$$b/vectors $(BUILD_DIR)/asap7/$$b/; done
+	$(PYTHON) dv/scripts/btp_run_tests.py --builds $(BUILDS) --build-dir $(BUILD_DIR)/asap7 \
+	  --seed $(SEED) --jobs $(JOBS) --strict --only $(ASAP7_TESTS)
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 MUTANT_UNITS ?= ingress fir peak framer control history readout
@@ -157,24 +178,48 @@ mutants-draw:
 synth:
 	$(MAKE) -C syn synth
 
-# Activity of the power test on the trace build, then OpenSTA on the netlist
-POWER_VCD_DIR = $(BUILD_DIR)/syn/large/power
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized large build
+# -----------------------------------------------------------------------------
+# The netlist runs the testbench without bound checkers, on the platform cell
+# models and the macro models. The flop models come first and replace the UDP
+# flops of the SEQ library, so that a test can write a flop's state.
+NETLIST       = $(BUILD_DIR)/syn/large/results/asap7/btp_large/base/1_2_yosys.v
+NETLIST_DIR   = $(BUILD_DIR)/netlist
+NETLIST_JOBS ?= 3
+NETLIST_CELLS = dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/dff.v $(ASAP7_CELLS)/empty.v \
+                $(addprefix -v ,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
+NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                -Wno-SPECIFYIGN -Wno-MODDUP --x-initial unique --x-assign unique \
+                --trace-saif --trace-underscore --preproc-token-limit 1000000 --output-split 20000 -CFLAGS -O1 \
+                +define+BTP_ASAP7 +define+BTP_NETLIST +define+BTP_TRACE
 
-$(BUILD_DIR)/large_trace/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
-	@mkdir -p $(BUILD_DIR)/large_trace
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --trace +define+BTP_TRACE --top-module btp_tb \
-	  -Idv/tests/cases -f $(RTL_LIST_large) -f $(SVA_LIST) -f $(TB_LIST) \
-	  --Mdir $(BUILD_DIR)/large_trace/obj -o Vbtp_tb > $(BUILD_DIR)/large_trace/build.log 2>&1 \
-	  || (tail -n 40 $(BUILD_DIR)/large_trace/build.log; exit 1)
+$(NETLIST_DIR)/obj/Vbtp_tb: $(NETLIST) $(shell find dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
+	@mkdir -p $(NETLIST_DIR)
+	$(VERILATOR) $(NETLIST_FLAGS) --top-module btp_tb -Idv/tests/cases dv/netlist/btp_netlist.vlt \
+	  rtl/btp_pkg.sv $(NETLIST) $(NETLIST_CELLS) -f $(MACRO_LIST) -f $(TB_LIST) \
+	  --Mdir $(NETLIST_DIR)/obj -o Vbtp_tb > $(NETLIST_DIR)/build.log 2>&1 \
+	  || (tail -n 40 $(NETLIST_DIR)/build.log; exit 1)
 
-power: $(BUILD_DIR)/large_trace/obj/Vbtp_tb
-	@mkdir -p $(POWER_VCD_DIR)
-	$(BUILD_DIR)/large_trace/obj/Vbtp_tb +test=power +seed=$(SEED) \
-	  +vcd=$(POWER_VCD_DIR)/enabled.vcd > $(POWER_VCD_DIR)/enabled.log
-	grep -q "^TEST PASSED power" $(POWER_VCD_DIR)/enabled.log
-	$(BUILD_DIR)/large_trace/obj/Vbtp_tb +test=power +seed=$(SEED) +power_masked \
-	  +vcd=$(POWER_VCD_DIR)/masked.vcd > $(POWER_VCD_DIR)/masked.log
-	grep -q "^TEST PASSED power" $(POWER_VCD_DIR)/masked.log
+NETLIST_RUN = $(NETLIST_DIR)/obj/Vbtp_tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
+	@for t in smoke tmr; do \
+	  $(NETLIST_RUN) +test=$$t > $(NETLIST_DIR)/$$t.log 2>&1; \
+	  grep -E "^TEST (PASSED|FAILED)" $(NETLIST_DIR)/$$t.log || echo "TEST FAILED $$t: no verdict"; \
+	done
+	@! grep -L "^TEST PASSED" $(NETLIST_DIR)/smoke.log $(NETLIST_DIR)/tmr.log | grep -q .
+
+# Activity of the power test on the netlist, then OpenSTA on the same netlist
+POWER_DIR = $(BUILD_DIR)/syn/large/power
+
+power: $(NETLIST_DIR)/obj/Vbtp_tb
+	@mkdir -p $(POWER_DIR)
+	$(NETLIST_RUN) +test=power +vcd=$(POWER_DIR)/enabled.saif > $(POWER_DIR)/enabled.log 2>&1
+	grep -q "^TEST PASSED power" $(POWER_DIR)/enabled.log
+	$(NETLIST_RUN) +test=power +power_masked +vcd=$(POWER_DIR)/masked.saif > $(POWER_DIR)/masked.log 2>&1
+	grep -q "^TEST PASSED power" $(POWER_DIR)/masked.log
 	$(MAKE) -C syn power
 
 clean:

@@ -1,5 +1,5 @@
 # =============================================================================
-# btp_power.tcl : dynamic power of the synthesized netlist from activity
+# btp_power.tcl : dynamic power of the netlist from its own activity
 # =============================================================================
 
 foreach lib $::env(BTP_LIBS) {
@@ -9,6 +9,41 @@ read_verilog $::env(BTP_NETLIST)
 link_design btp_top
 read_sdc $::env(BTP_SDC)
 
-read_vcd -scope btp_tb/dut $::env(BTP_VCD)
+read_saif -scope btp_tb/dut $::env(BTP_ACTIVITY)
 report_activity_annotation
+
+# -----------------------------------------------------------------------------
+# Annotated nets and flop outputs
+# -----------------------------------------------------------------------------
+# Every leaf output pin drives one net. A pin counts as annotated when its
+# activity comes from the simulation file, not from propagation or defaults.
+set nets 0
+set nets_annotated 0
+set flops 0
+set flops_annotated 0
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set flop [string match DFF* [get_property $cell ref_name]]
+  foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
+    set origin [lindex [get_property $pin activity] 2]
+    set annotated [expr {$origin eq "vcd" || $origin eq "saif"}]
+    incr nets
+    incr nets_annotated $annotated
+    if {$flop} {
+      incr flops
+      incr flops_annotated $annotated
+    }
+  }
+}
+
+puts "annotated nets $nets_annotated of $nets"
+puts "annotated flop outputs $flops_annotated of $flops"
+
+# -----------------------------------------------------------------------------
+# Power
+# -----------------------------------------------------------------------------
 report_power -digits 6
+puts "Units"
+report_power -instances [get_cells *] -digits 6

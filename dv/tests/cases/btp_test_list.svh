@@ -177,6 +177,9 @@ endfunction
 `include "btp_test_masks.svh"
 `include "btp_test_small_sat.svh"
 `include "btp_test_tmr.svh"
+`ifdef BTP_NETLIST
+`include "btp_test_tmr_netlist.svh"
+`endif
 `include "btp_test_resets.svh"
 `include "btp_test_errors.svh"
 `include "btp_test_resync.svh"

@@ -2,6 +2,7 @@
 // btp_test_tmr.svh : upset of one MASK0 copy, voter, scrub and error count
 // =============================================================================
 
+`ifndef BTP_NETLIST
 task automatic test_tmr();
   bit [NUM_CHANNELS-1:0] channels;
   int unsigned height[NUM_CHANNELS];
@@ -51,3 +52,4 @@ task automatic test_tmr();
   apb.read_ok(REG_TMR_ERR_COUNT, data);
   expect_true(data == 0, "TMR_ERR_COUNT not cleared by a write");
 endtask
+`endif

@@ -61,7 +61,9 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow corner |
-| `make power` | Activity of the power test, then OpenSTA dynamic power on the netlist |
+| `make test-asap7` | `smoke` and `raw_freeze` in both builds with `BTP_ASAP7`, on the macro models and the platform's clock-gate cell |
+| `make netlist-test` | `smoke` and the TMR upset test on the synthesized large netlist, with the platform's cell models |
+| `make power` | The power test on the synthesized large netlist, masked and enabled, then OpenSTA dynamic power from that activity |
 
 The CI entry point is `.ci/run`. It installs the Python packages, builds the
 simulations and runs `make ci`, which took about 30 minutes on 8 cores, most
