@@ -10,7 +10,7 @@ package btp_macro_pkg;
 
   // Words waiting for their macro, by instance path
   word_t images[string][int unsigned];
-  event  load;
+  event load;
 
   // Instance path without escapes, so that RTL and netlist names compare
   function automatic string path_key(input string path);

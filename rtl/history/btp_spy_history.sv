@@ -298,7 +298,7 @@ module btp_spy_history
   // ---------------------------------------------------------------------------
   // One bit per word, set when the word is written and cleared when it is
   // skipped. Each ring position has its own gated row.
-  logic                                     map_write;
+  logic                                   map_write;
   logic [SPY_XINGS-1:0][SCHED_CYCLES-1:0] map_rows;
 
   assign map_write = write_q || skip_q;

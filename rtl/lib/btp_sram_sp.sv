@@ -3,16 +3,16 @@
 // =============================================================================
 
 module btp_sram_sp #(
-  parameter int unsigned DEPTH  = 1024,
-  parameter int unsigned WIDTH  = 8,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH  = 1024,
+    parameter  int unsigned WIDTH  = 8,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk,
-  input  logic              chip_en,
-  input  logic              write_en,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0]  write_data,
-  output logic [WIDTH-1:0]  read_data
+    input  logic              clk,
+    input  logic              chip_en,
+    input  logic              write_en,
+    input  logic [ADDR_W-1:0] addr,
+    input  logic [ WIDTH-1:0] write_data,
+    output logic [ WIDTH-1:0] read_data
 );
 
   // Read data is valid only in the cycle after a read access, as on the
@@ -21,22 +21,22 @@ module btp_sram_sp #(
 `ifdef BTP_ASAP7
   // Macro choice by shape: byte-wide arrays on 512x8, shallow wide arrays on
   // 128x64, the rest on 2048x39.
-  localparam int unsigned MACRO      = (WIDTH <= 8) ? 0 : ((DEPTH <= 128) ? 1 : 2);
+  localparam int unsigned MACRO = (WIDTH <= 8) ? 0 : ((DEPTH <= 128) ? 1 : 2);
   localparam int unsigned TILE_DEPTH = (MACRO == 0) ? 512 : ((MACRO == 1) ? 128 : 2048);
   localparam int unsigned TILE_WIDTH = (MACRO == 0) ? 8 : ((MACRO == 1) ? 64 : 39);
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam bit          USE_MACROS = (DEPTH * WIDTH > 4096);
+  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
 
   if (USE_MACROS) begin : g_macro
-    localparam int unsigned ROWS  = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam int unsigned COLS  = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_data;
-    logic [ROW_W-1:0]                     row_sel;
-    logic [ROW_W-1:0]                     row_sel_q;
-    logic [COLS*TILE_WIDTH-1:0]           write_wide;
-    logic [TILE_ADDR_W-1:0]               tile_addr;
+    logic [           ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_data;
+    logic [          ROW_W-1:0]                      row_sel;
+    logic [          ROW_W-1:0]                      row_sel_q;
+    logic [COLS*TILE_WIDTH-1:0]                      write_wide;
+    logic [    TILE_ADDR_W-1:0]                      tile_addr;
 
     assign row_sel    = ROW_W'(addr >> TILE_ADDR_W);
     assign write_wide = (COLS * TILE_WIDTH)'(write_data);
@@ -46,9 +46,9 @@ module btp_sram_sp #(
     logic select_clk;
 
     btp_clock_gate u_select_gate (
-      .clk      (clk),
-      .enable   (chip_en),
-      .gated_clk(select_clk)
+        .clk      (clk),
+        .enable   (chip_en),
+        .gated_clk(select_clk)
     );
 
     always_ff @(posedge select_clk) begin
@@ -65,38 +65,38 @@ module btp_sram_sp #(
       assign row_en = (row_sel == ROW_W'(row));
 
       btp_clock_gate u_row_gate (
-        .clk      (clk),
-        .enable   (chip_en && row_en),
-        .gated_clk(row_clk)
+          .clk      (clk),
+          .enable   (chip_en && row_en),
+          .gated_clk(row_clk)
       );
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (MACRO == 0) begin : g_512x8
           fakeram_512x8 u_macro (
-            .clk    (row_clk),
-            .ce_in  (row_en),
-            .we_in  (write_en),
-            .addr_in(tile_addr),
-            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+              .clk    (row_clk),
+              .ce_in  (row_en),
+              .we_in  (write_en),
+              .addr_in(tile_addr),
+              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (MACRO == 1) begin : g_128x64
           fakeram7_128x64 u_macro (
-            .clk    (row_clk),
-            .ce_in  (row_en),
-            .we_in  (write_en),
-            .addr_in(tile_addr),
-            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+              .clk    (row_clk),
+              .ce_in  (row_en),
+              .we_in  (write_en),
+              .addr_in(tile_addr),
+              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (row_clk),
-            .ce_in  (row_en),
-            .we_in  (write_en),
-            .addr_in(tile_addr),
-            .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
-            .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+              .clk    (row_clk),
+              .ce_in  (row_en),
+              .we_in  (write_en),
+              .addr_in(tile_addr),
+              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end
       end
@@ -108,9 +108,9 @@ module btp_sram_sp #(
     logic [WIDTH-1:0] mem     [DEPTH];
 
     btp_clock_gate u_gate (
-      .clk      (clk),
-      .enable   (chip_en),
-      .gated_clk(ram_clk)
+        .clk      (clk),
+        .enable   (chip_en),
+        .gated_clk(ram_clk)
     );
 
     always_ff @(posedge ram_clk) begin
@@ -127,9 +127,9 @@ module btp_sram_sp #(
   logic [WIDTH-1:0] mem     [DEPTH];
 
   btp_clock_gate u_gate (
-    .clk      (clk),
-    .enable   (chip_en),
-    .gated_clk(ram_clk)
+      .clk      (clk),
+      .enable   (chip_en),
+      .gated_clk(ram_clk)
   );
 
   always_ff @(posedge ram_clk) begin

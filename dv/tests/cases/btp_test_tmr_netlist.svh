@@ -45,11 +45,11 @@ task automatic test_tmr();
     for (int p = 0; p < 3; p++) begin
       queue_pulse_train(height, p, 4);
       apb.read_ok(REG_MASK0, data);
-      expect_true(data == mask_value, $sformatf("MASK0 %h after upset %0d, expected %h", data,
-                                                upset, mask_value));
+      expect_true(data == mask_value, $sformatf(
+                  "MASK0 %h after upset %0d, expected %h", data, upset, mask_value));
       apb.read_ok(REG_COEF + 20'(32'h20 * 4 + 4 * 3), data);
-      expect_true(data == coef_value, $sformatf("tap 3 of channel 4 %h after upset %0d, expected %h",
-                                                data, upset, coef_value));
+      expect_true(data == coef_value, $sformatf(
+                  "tap 3 of channel 4 %h after upset %0d, expected %h", data, upset, coef_value));
       wait_crossings(6);
     end
 
@@ -58,11 +58,12 @@ task automatic test_tmr();
     if (upset == 0) begin
       expect_true(`BTP_MASK0_COPY1_BIT4 == `BTP_MASK0_COPY0_BIT4, "mask copy 1 not scrubbed");
     end else begin
-      expect_true(`BTP_COEF4_COPY2_BIT37 == `BTP_COEF4_COPY0_BIT37, "coefficient copy 2 not scrubbed");
+      expect_true(`BTP_COEF4_COPY2_BIT37 == `BTP_COEF4_COPY0_BIT37,
+                  "coefficient copy 2 not scrubbed");
     end
     apb.read_ok(REG_TMR_ERR_COUNT, data);
-    expect_true(data == 32'(upset + 1), $sformatf("TMR_ERR_COUNT %0d after upset %0d, expected %0d",
-                                                  data, upset, upset + 1));
+    expect_true(data == 32'(upset + 1), $sformatf(
+                "TMR_ERR_COUNT %0d after upset %0d, expected %0d", data, upset, upset + 1));
   end
   compare_kept_energies();
   expect_true(model.frames_checked > 0, "frames were compared");
