@@ -211,7 +211,10 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 	done
 	@! grep -L "^TEST PASSED" $(NETLIST_DIR)/smoke.log $(NETLIST_DIR)/tmr.log | grep -q .
 
-# Activity of the power test on the netlist, then OpenSTA on the same netlist
+# Activity of the power test on the netlist, then OpenSTA on the same netlist.
+# Verilator's SAIF counts toggles from $dumpvars to the end of the run but
+# gives the whole run as its duration, so both absolute figures are scaled
+# down by the same factor and only their ratio is exact.
 POWER_DIR = $(BUILD_DIR)/syn/large/power
 
 power: $(NETLIST_DIR)/obj/Vbtp_tb

@@ -4,9 +4,8 @@
 
 `verilator_config
 
-// Cell and macro internals are left out of the activity file. Power analysis
-// needs the nets between cells only, and the internals would multiply its size.
-tracing_off -file "*/stdcell/*"
-tracing_off -file "*dv/macros/*"
+// Only the netlist goes into the activity file. Cell and macro ports must stay
+// traced, because OpenSTA annotates instance pins, not nets.
 tracing_off -file "*dv/tb/*"
 tracing_off -file "*dv/model/*"
+tracing_off -file "*dv/tests/*"
