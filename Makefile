@@ -214,7 +214,7 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 # Activity of the power test on the netlist, then OpenSTA on the same netlist.
 # Verilator's SAIF counts toggles from $dumpvars to the end of the run but
 # gives the whole run as its duration, so both absolute figures are scaled
-# down by the same factor and only their ratio is exact.
+# down by the same factor and their ratio is not changed.
 POWER_DIR = $(BUILD_DIR)/syn/large/power
 
 power: $(NETLIST_DIR)/obj/Vbtp_tb

@@ -45,5 +45,11 @@ puts "annotated flop outputs $flops_annotated of $flops"
 # Power
 # -----------------------------------------------------------------------------
 report_power -digits 6
+set units {}
+foreach cell [get_cells *] {
+  if {[get_property $cell is_hierarchical]} {
+    lappend units $cell
+  }
+}
 puts "Units"
-report_power -instances [get_cells *] -digits 6
+report_power -instances $units -digits 6
