@@ -80,9 +80,10 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +387 ps (worst path: timer phase to readout slot data) | `make synth` |
+| Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +377 ps (worst path: timer phase to readout slot data) | `make synth` |
 | Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
-| Cells and macros, large build after synthesis | | 540,333 cells and 151 fakeram macros (control 269,481, FIR 136,209, ingress 51,167, readout 28,053, peak 24,860, history 15,504, framer 14,895) | `make synth` |
+| Cells and macros, large build after synthesis | | 548,912 cells and 151 fakeram macros (control 269,482, FIR 136,209, ingress 51,167, readout 28,053, peak 25,132, history 23,525, framer 15,180), of them 82,044 flops and 1,710 clock gates | `make synth` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds | `make test-asap7` |
 | Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
 | One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
 
@@ -91,10 +92,10 @@ The figures below were measured with the make target named in each row.
 | Issue | Reason |
 |---|---|
 | Playback from the test memory is not built | The test-memory window and playback registers complete with PSLVERR. |
-| Power ratio not measured | `make power` maps the RTL activity onto the synthesized netlist, and only the 675 port pins match, so it stops without a figure. A gate-level simulation of the netlist is needed. |
+| Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA, but the Verilator build of the 549,000-cell netlist ran out of memory during verilation, so there is no activity and no figure. The flow was checked end to end on a small hand-written netlist only. The figure, when measured, comes from the synthesized netlist, not a routed one. |
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No coverage or formal runs | Not yet set up. |
 | CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
-| TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
+| Netlist tests not run | `make netlist-test` runs `smoke` and a netlist variant of `tmr` (one mask copy bit and one coefficient copy bit flipped by flop name, voted value, energies, scrub and `TMR_ERR_COUNT` checked) on the synthesized netlist. The netlist build did not complete (see above), so neither has run. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
