@@ -6,7 +6,7 @@ module fakeram7_128x64 (
     input  logic        clk,
     input  logic        ce_in,
     input  logic        we_in,
-    input  logic  [6:0] addr_in,
+    input  logic [ 6:0] addr_in,
     input  logic [63:0] wd_in,
     output logic [63:0] rd_out
 );
@@ -30,10 +30,20 @@ module fakeram7_128x64 (
     end
   end
 
+  // The Liberty charges power on every clock edge, so the wrapper must gate the
+  // clock of a tile that is not accessed.
+  always @(posedge clk) begin
+    if (ce_in !== 1'b1) begin
+      $error("%m clocked without ce_in");
+    end
+  end
+
   // Backdoor load
+  string key;
+
+  initial key = btp_macro_pkg::path_key($sformatf("%m"));
+
   initial begin
-    string key;
-    key = btp_macro_pkg::path_key($sformatf("%m"));
     forever begin
       @(btp_macro_pkg::load);
       if (btp_macro_pkg::images.exists(key)) begin

@@ -30,10 +30,20 @@ module fakeram_512x8 (
     end
   end
 
+  // The Liberty charges power on every clock edge, so the wrapper must gate the
+  // clock of a tile that is not accessed.
+  always @(posedge clk) begin
+    if (ce_in !== 1'b1) begin
+      $error("%m clocked without ce_in");
+    end
+  end
+
   // Backdoor load
+  string key;
+
+  initial key = btp_macro_pkg::path_key($sformatf("%m"));
+
   initial begin
-    string key;
-    key = btp_macro_pkg::path_key($sformatf("%m"));
     forever begin
       @(btp_macro_pkg::load);
       if (btp_macro_pkg::images.exists(key)) begin
