@@ -77,7 +77,7 @@ task automatic raw_edge_round(bit software);
   // Accepts around the last crossing recorded, spaced so the queue never fills
   foreach (offsets[i]) begin
     btp_raw_model_pkg::btp_raw_event e;
-    raw_edge_accept(freeze_seq + offsets[i], counts[i], e);
+    raw_edge_accept(freeze_seq + longint'(offsets[i]), counts[i], e);
     cases.push_back(e);
     wait_crossings(raw_event_crossings(counts[i]));
   end
