@@ -46,8 +46,10 @@ Ports
 =====
 
 All ports are synchronous to ``clk``. Inputs are sampled at the rising edge
-that ends a cycle. Outputs are driven from registers. The ports of the top
-level ``btp_top`` are listed in the following table.
+that ends a cycle. ``lane_data`` and ``frame_start`` are driven from
+registers. ``prdata``, ``pready`` and ``pslverr`` come from registers through
+gating by ``presetn`` and ``rst_n``, so they have combinational paths from
+those two inputs. The ports of the top level ``btp_top`` are listed in the following table.
 
 .. table:: Top-level ports
 
