@@ -64,9 +64,10 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow corner |
 | `make power` | Activity of the power test, then OpenSTA dynamic power on the netlist |
 
-The CI entry point is `.ci/run`. It installs the Python packages, builds the
-simulations and runs `make ci`, which took about 30 minutes on 8 cores, most
-of it the mutant builds.
+The CI entry point is `.ci/run`. It installs the Python packages and runs
+`make ci`, which writes the time of each step to `build/ci_times.txt`. Without
+the mutant step, `make ci` took 17 minutes on 8 cores and 30 minutes on 2
+cores of a shared machine, most of it the two top-level coverage builds.
 
 ## Measured results
 
@@ -95,7 +96,7 @@ The figures below were measured with the make target named in each row.
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No formal runs | `make formal` is not set up yet, so that step of `make ci` fails. |
 | Cover points missed | No test sends a resync in timer phases 1 and 10 (both builds), 6 and 7 (large build) or 4 (small build), and none lowers `presetn` during an APB transfer. The four playback cover points wait for playback. |
-| CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
+| CI time with the mutants not measured | The steps before the mutants take 17 minutes on 8 cores and 30 on 2 cores. Every mutant still rebuilds the whole testbench. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
