@@ -14,7 +14,8 @@ its CRC, PRBS-31 sequence and latency, and an event monitor rebuilds the raw
 event stream. A transaction-level reference model, written from the interface
 specification, predicts every frame, energy, raw event and register read. The
 FIR engines and the readout manager also have testbenches of their own, in
-which SciPy ``lfilter`` and a separate readout model give the expected values.
+which SciPy ``lfilter`` and a readout model inside the testbench give the
+expected values.
 
 Every test runs with the bound checkers of ``rtl/btp_sva.f`` and with random
 initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on a fixed
