@@ -32,13 +32,27 @@ module btp_playback
   logic [TEST_XING_W-1:0] current_index_q;
 
   // ---------------------------------------------------------------------------
+  // Settings of the previous cycle
+  // ---------------------------------------------------------------------------
+  // PLAYBACK_CFG is taken in the access cycle of START, or in T(t) for a test
+  // pulse, both one cycle before the pulse, so a write or presetn in that
+  // cycle must not reach the run.
+  logic [TEST_XING_W-1:0] cfg_last_q;
+  logic                   cfg_loop_q;
+
+  always_ff @(posedge clk) begin
+    cfg_last_q <= play.last_xing;
+    cfg_loop_q <= play.loop;
+  end
+
+  // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
   // START is refused when STATUS.PLAYBACK was set in the access cycle of its
   // write, which is the cycle before the pulse.
-  logic                   start_accept;
-  logic                   pulse_accept;
-  logic                   begin_run;
+  logic start_accept;
+  logic pulse_accept;
+  logic begin_run;
 
   assign start_accept = play.start && !play.stop && !running_q && !running_before_q;
   assign pulse_accept = play.test_pulse && (armed_q || play.arm) && !play.stop && !running_q;
@@ -57,8 +71,8 @@ module btp_playback
 
   assign next_played = pending_q || pulse_accept;
   assign next_index  = pulse_accept ? '0 : index_q;
-  assign next_last   = pulse_accept ? play.last_xing : last_q;
-  assign next_loop   = pulse_accept ? play.loop : loop_q;
+  assign next_last   = pulse_accept ? cfg_last_q : last_q;
+  assign next_loop   = pulse_accept ? cfg_loop_q : loop_q;
   assign run_wraps   = (next_index == next_last);
 
   assign port_played = port_xing_start ? next_played : current_played_q;
@@ -90,8 +104,8 @@ module btp_playback
 
       // Settings, taken once per run
       if (begin_run) begin
-        last_q <= play.last_xing;
-        loop_q <= play.loop;
+        last_q <= cfg_last_q;
+        loop_q <= cfg_loop_q;
       end
 
       // Next crossing

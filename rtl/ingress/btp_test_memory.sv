@@ -40,17 +40,19 @@ module btp_test_memory
   // ---------------------------------------------------------------------------
   // Access decode
   // ---------------------------------------------------------------------------
-  access_addr_t             access_fields;
-  logic         [ROW_W-1:0] access_row;
-  logic         [ROW_W-1:0] read_row;
-  logic                     playing;
-  logic                     access_busy;
-  logic                     access_grant;
+  access_addr_t                  access_fields;
+  logic         [     ROW_W-1:0] access_row;
+  logic         [     ROW_W-1:0] read_row;
+  logic         [TEST_WORDS-1:0] access_words;
+  logic                          access_conflict;
+  logic                          access_busy;
+  logic                          access_grant;
+  logic                          access_direct;
+  logic                          pending_q;
 
   assign access_fields = access_addr_t'(access.addr);
   assign access_row    = {access_fields.xing, access_fields.beat[BEAT_SEL_W-1:0]};
   assign read_row      = {read_xing, read_beat[BEAT_SEL_W-1:0]};
-  assign playing       = |read_words;
 
   // Control sends only beats of the build and words below TEST_WORDS
   if (BEAT_SEL_W < BEAT_IDX_W) begin : g_unused_beat_bits
@@ -59,9 +61,56 @@ module btp_test_memory
                                 read_beat[BEAT_IDX_W-1:BEAT_SEL_W]};
   end
 
-  // Played reads own the RAMs. An access waits while a beat is read, which
-  // control avoids by refusing accesses during a run.
-  assign access_grant = rst_n && access.req && !access_busy && !playing;
+  for (genvar word = 0; word < TEST_WORDS; word++) begin : g_access_word
+    assign access_words[word] = (access_fields.word == WORD_IDX_W'(word));
+  end
+
+  // Played reads own the RAMs. Control refuses accesses during a run, so an
+  // access meets them only when a re-lock starts a run right after its test
+  // pulse. A write is then parked in the buffer and keeps its completion time,
+  // while a read waits for its word to be free.
+  assign access_conflict = |(access_words & read_words);
+  assign access_grant    = rst_n && access.req && !access_busy && !pending_q
+                        && (access.write || !access_conflict);
+  assign access_direct = access_grant && !access_conflict;
+
+  // ---------------------------------------------------------------------------
+  // Write buffer
+  // ---------------------------------------------------------------------------
+  // The buffer drains in the first cycle its word is not read. Reads stop while
+  // rst_n is low, so a parked write also drains in the first reset cycle.
+  logic                  pending_clk;
+  logic [WORD_IDX_W-1:0] pending_word_q;
+  logic [     ROW_W-1:0] pending_row_q;
+  logic [APB_DATA_W-1:0] pending_data_q;
+  logic [TEST_WORDS-1:0] pending_drain;
+
+  for (genvar word = 0; word < TEST_WORDS; word++) begin : g_drain
+    assign pending_drain[word] = pending_q && (pending_word_q == WORD_IDX_W'(word))
+                              && !read_words[word];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (access_grant && access_conflict) begin
+      pending_q <= 1'b1;
+    end else if (|pending_drain) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  btp_clock_gate u_pending_gate (
+      .clk      (clk),
+      .enable   (access_grant && access_conflict),
+      .gated_clk(pending_clk)
+  );
+
+  always_ff @(posedge pending_clk) begin
+    pending_word_q <= access_fields.word;
+    pending_row_q  <= access_row;
+    pending_data_q <= access.wdata;
+  end
 
   // ---------------------------------------------------------------------------
   // Word RAMs
@@ -69,19 +118,29 @@ module btp_test_memory
   logic [TEST_WORDS-1:0][APB_DATA_W-1:0] word_data;
 
   for (genvar word = 0; word < TEST_WORDS; word++) begin : g_word
-    logic access_hit;
+    logic             access_hit;
+    logic [ROW_W-1:0] row;
 
-    assign access_hit = access_grant && (access_fields.word == WORD_IDX_W'(word));
+    assign access_hit = access_direct && access_words[word];
+
+    always_comb begin
+      row = access_row;
+      if (read_words[word]) begin
+        row = read_row;
+      end else if (pending_drain[word]) begin
+        row = pending_row_q;
+      end
+    end
 
     btp_sram_sp #(
         .DEPTH(DEPTH),
         .WIDTH(APB_DATA_W)
     ) u_ram (
         .clk       (clk),
-        .chip_en   (read_words[word] || access_hit),
-        .write_en  (access_hit && access.write),
-        .addr      (read_words[word] ? read_row : access_row),
-        .write_data(access.wdata),
+        .chip_en   (read_words[word] || access_hit || pending_drain[word]),
+        .write_en  ((access_hit && access.write) || pending_drain[word]),
+        .addr      (row),
+        .write_data(pending_drain[word] ? pending_data_q : access.wdata),
         .read_data (word_data[word])
     );
   end

@@ -114,7 +114,8 @@ module btp_ingress_checker
     if (!rst_n) begin
       shadow_valid_q <= '0;
     end else if (test_req && test_ack && test_write) begin
-      shadow_valid_q[test_addr] <= 1'b1;
+      // A write that meets the start of a run may be played old or new
+      shadow_valid_q[test_addr] <= !play_running;
       shadow_q[test_addr]       <= test_wdata;
     end
   end
@@ -126,6 +127,8 @@ module btp_ingress_checker
   logic                   played_beat;
   logic [TEST_XING_W-1:0] last_xing_q;
   logic                   loop_q;
+  logic [TEST_XING_W-1:0] taken_last_q;
+  logic                   taken_loop_q;
   logic [TEST_XING_W-1:0] run_last_q;
   logic                   run_loop_q;
   logic [TEST_XING_W-1:0] run_last;
@@ -140,10 +143,10 @@ module btp_ingress_checker
   assign xing_first  = timing_locked && (timing_phase == '0);
   assign played_beat = play_played && timing_locked && (int'(timing_phase) < BEATS);
 
-  // Settings as they were in the cycle of the starting pulse
+  // Settings as they were in the cycle before the starting pulse
   assign run_begins  = play_running && !running_q;
-  assign run_last    = run_begins ? last_xing_q : run_last_q;
-  assign run_loop    = run_begins ? loop_q : run_loop_q;
+  assign run_last    = run_begins ? taken_last_q : run_last_q;
+  assign run_loop    = run_begins ? taken_loop_q : run_loop_q;
 
   always_comb begin
     index_now = index_q;
@@ -157,8 +160,10 @@ module btp_ingress_checker
   end
 
   always_ff @(posedge clk) begin
-    last_xing_q <= play_last_xing;
-    loop_q      <= play_loop;
+    last_xing_q  <= play_last_xing;
+    loop_q       <= play_loop;
+    taken_last_q <= last_xing_q;
+    taken_loop_q <= loop_q;
     if (!rst_n) begin
       running_q     <= 1'b0;
       run_last_q    <= '0;
