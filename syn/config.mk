@@ -56,7 +56,11 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan, placement and repair
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION   ?= 40
-export PLACE_DENSITY      ?= 0.55
-export HOLD_SLACK_MARGIN  ?= 20
+# Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
+# after extraction. Repair after global routing is skipped because it can end
+# detailed routing in DRT-9419 after a badly missed clock. Both corners are
+# timed again on the routed netlist.
+export CORE_UTILIZATION        ?= 40
+export PLACE_DENSITY           ?= 0.55
+export HOLD_SLACK_MARGIN       ?= 20
 export SKIP_INCREMENTAL_REPAIR ?= 1
