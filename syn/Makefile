@@ -21,6 +21,7 @@ synth:
 
 LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS  = $(LIB_DIR)/fakeram_512x8.lib $(LIB_DIR)/fakeram7_128x64.lib \
+              $(LIB_DIR)/fakeram7_256x32.lib \
               $(LIB_DIR)/fakeram7_2048x39.lib
 corner_libs = $(foreach group,AO_RVT_$(1)_nldm_211120 INVBUF_RVT_$(1)_nldm_220122 \
                 OA_RVT_$(1)_nldm_211120 SEQ_RVT_$(1)_nldm_220123 SIMPLE_RVT_$(1)_nldm_211120, \

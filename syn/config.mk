@@ -38,7 +38,7 @@ export ADDER_MAP_FILE    :=
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-BTP_MACROS = fakeram_512x8 fakeram7_128x64 fakeram7_2048x39
+BTP_MACROS = fakeram_512x8 fakeram7_128x64 fakeram7_256x32 fakeram7_2048x39
 
 export ADDITIONAL_LEFS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)

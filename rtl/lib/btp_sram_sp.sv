@@ -20,10 +20,13 @@ module btp_sram_sp #(
 
 `ifdef BTP_ASAP7
   // Macro choice by shape: byte-wide arrays on 512x8, shallow wide arrays on
-  // 128x64, the rest on 2048x39.
-  localparam int unsigned MACRO = (WIDTH <= 8) ? 0 : ((DEPTH <= 128) ? 1 : 2);
-  localparam int unsigned TILE_DEPTH = (MACRO == 0) ? 512 : ((MACRO == 1) ? 128 : 2048);
-  localparam int unsigned TILE_WIDTH = (MACRO == 0) ? 8 : ((MACRO == 1) ? 64 : 39);
+  // 128x64, word arrays of up to 256 entries on 256x32, the rest on 2048x39.
+  localparam int unsigned MACRO = (WIDTH <= 8) ? 0 : ((DEPTH <= 128) ? 1 :
+                                  (((WIDTH <= 32) && (DEPTH <= 256)) ? 3 : 2));
+  localparam int unsigned TILE_DEPTH = (MACRO == 0) ? 512 : ((MACRO == 1) ? 128 :
+                                       ((MACRO == 3) ? 256 : 2048));
+  localparam int unsigned TILE_WIDTH = (MACRO == 0) ? 8 : ((MACRO == 1) ? 64 :
+                                       ((MACRO == 3) ? 32 : 39));
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
 
@@ -82,6 +85,15 @@ module btp_sram_sp #(
           );
         end else if (MACRO == 1) begin : g_128x64
           fakeram7_128x64 u_macro (
+              .clk    (row_clk),
+              .ce_in  (row_en),
+              .we_in  (write_en),
+              .addr_in(tile_addr),
+              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (MACRO == 3) begin : g_256x32
+          fakeram7_256x32 u_macro (
               .clk    (row_clk),
               .ce_in  (row_en),
               .we_in  (write_en),
