@@ -148,3 +148,89 @@ in the following table.
      - The unfreeze is held pending, with the map kept, until every event
        accepted before it has been copied.
      - ``raw_freeze``, with an accept and an immediate unfreeze
+
+A third review worked the power figures of the RTL and the playback rules of
+the specification. It found the cases of the following table.
+
+.. list-table:: Third review
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 15
+     - The input register loaded every bit of every valid beat, so the slices
+       of masked channels followed the ADC data and the logic fed from them
+       toggled.
+     - Serious
+     - Each channel slice has its own clock gate and loads only for an enabled
+       channel. The timer and the mask give next-cycle values for the port
+       side.
+     - ``power`` with noise on the masked channels, and the held-slice
+       assertions of the ingress checker
+   * - 16
+     - The spy history wrote eleven words per crossing, also when every
+       channel of a word was masked, and each write cost a macro access.
+     - Moderate
+     - A word of zeros is not written. A map with one bit per word makes such
+       a word read as zero.
+     - ``raw_freeze`` and the spy assertions of the history checker
+   * - 17
+     - Every tile of a RAM shared one gated clock, so each LUT access clocked
+       all sixteen tiles of its bank.
+     - Serious
+     - Each tile row has its own clock gate, enabled by the access and the row
+       select.
+     - ``make test-asap7``, whose macro models flag a clock edge without
+       ``ce_in``
+   * - 18
+     - A STOP written in the cycles after a test pulse, before the run played,
+       found no run in progress, so the whole run played.
+     - Serious
+     - A STOP also ends a run that has started and not yet played. A STOP at
+       or before the pulse cycle keeps the pulse from starting a run.
+     - ``playback``
+   * - 19
+     - A test pulse in the first crossing after a run, and a START meeting a
+       pulse, had no stated outcome.
+     - Moderate
+     - The rules are given by the status bit in the cycle after the request,
+       and the table of requests that meet has both cases.
+     - ``playback``
+   * - 20
+     - The capture point of the run length was not stated, so a write to
+       ``PLAYBACK_CFG`` near a start had two readings.
+     - Moderate
+     - The length and loop bit are taken in the START access cycle, or in the
+       cycle of the test pulse.
+     - ``playback``
+   * - 21
+     - A ``PLAYBACK_CMD`` write during a core reset was accepted while the
+       logic behind it was in reset.
+     - Serious
+     - The write completes with PSLVERR and changes nothing.
+     - ``playback_resets``
+   * - 22
+     - A test-memory access in flight when ``rst_n`` fell, and a refused
+       access, had no stated completion.
+     - Moderate
+     - A refused access completes with PSLVERR in its first access cycle, and
+       an access cut by the reset in the first reset cycle.
+     - ``playback_resets``
+   * - 23
+     - A test pulse in the crossing of a re-lock could start a run with the
+       re-locking crossing, so a test-memory access admitted in the cycle after
+       the pulse could meet the first played read.
+     - Moderate
+     - The order of that write and the read is free. A read admitted then can
+       wait for the played beats (see the known issues).
+     - Not covered by a test. The ingress checker holds the handshake rules.
+   * - 24
+     - A re-lock that cut a played crossing short left the fate of its
+       remaining beats unstated.
+     - Moderate
+     - Its remaining beats are not played, as for ADC beats.
+     - ``playback`` (a run through a re-lock)

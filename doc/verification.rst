@@ -280,6 +280,85 @@ excluded. The misses in the table are in the known-issues list.
    Other cover points missed       Reset in transfer, playback  Reset in transfer, playback
    ==============================  ===========================  ===========================
 
+Formal proofs
+=============
+
+The properties that simulation misses most easily are proved by SymbiYosys on
+harnesses in ``dv/formal/``, at the small build's constants, with reset in the
+first cycle. Each property is also written as concurrent SVA in the unit's
+bound checker, which runs in every simulation. The proofs of ``make formal``
+are given in the following table. A proof by k-induction is unbounded, and the
+helper invariants it needs are proved in the same task.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 10 54 16 20
+
+   * - Unit
+     - Property
+     - Engine
+     - Depth
+   * - Readout
+     - The copy writes only the oldest allocated record not yet copied, in
+       phases 0 to 2, and at most eight records are held.
+     - abc pdr
+     - Unbounded
+   * - Readout
+     - The drain reads only copied records, in phases 3 to 10, takes slots
+       by the frame rules, and an accept is dropped exactly when eight events
+       are held.
+     - smtbmc yices
+     - k-induction, k = 12
+   * - Readout
+     - Events leave in accept order, each once, as a header slot and the right
+       number of data slots, with first and last flags and header fields that
+       match the accept. A resync keeps only the event in transmission.
+     - smtbmc yices
+     - k-induction, k = 12
+   * - Readout
+     - Every accepted event is copied within 14 crossings when no resync
+       comes.
+     - smtbmc yices
+     - k-induction, k = 16
+   * - Framer
+     - No energy-store entry is written between its frame start and the read
+       of its beat.
+     - smtbmc yices
+     - k-induction, k = 36
+   * - Framer
+     - The slots taken in a frame equal the headers sent with ``RAW_VALID``,
+       and the count taken is the smaller of the slots ready and the framed
+       lanes.
+     - abc pdr
+     - Unbounded
+   * - FIR array
+     - Each enabled channel is served exactly once per half-crossing, and each
+       result keeps its tag.
+     - abc pdr
+     - Unbounded
+   * - FIR array
+     - An engine slot without an enabled job, that of a masked channel
+       included, gets zero operands.
+     - abc pdr
+     - Unbounded
+   * - Control
+     - ``pready`` rises only in access cycles, ``pslverr`` only with
+       ``pready``, nothing completes while ``presetn`` is low, and a
+       memory-backed completion answers its own transfer's request.
+     - abc pdr
+     - Unbounded
+   * - Control
+     - The timer locks on the first strobe and re-locks to phase 0 at the
+       first strobe after a resync, from any phase.
+     - abc pdr
+     - Unbounded
+
+The harnesses cut the data paths. The readout proofs leave out the history and
+the samples, the framer proofs the energy values, and the FIR proofs the
+sample windows. The copy bound of 14 crossings assumes that crossing a + 1 is
+recorded. The 48-crossing bound of the large build and eventual delivery of
+every event are checked in simulation only.
+
 Runs
 ====
 

@@ -14,10 +14,10 @@ lanes, and 16 channels on two 32-bit lanes.
  adc_data --->| btp_ingress |-->| btp_fir_    |-->| btp_peak_    |-->| btp_framer  |---> lane_data
  adc_valid    | pedestal,   |   | array       |   | energy       |   | energy      |     frame_start
  adc_strobe   | select,     |   | 12 (3) time-|   | peak, clip,  |   | store, CRC, |
-              | delay, mask |   | multiplexed |   | scale, LUT   |   | lane modes  |
-              +------+------+   | engines     |   +------+-------+   +------^------+
-                     | raw      +-------------+          | spy              | raw slots
-                     v                                   v                  |
+              | delay, mask,|   | multiplexed |   | scale, LUT   |   | lane modes  |
+              | playback    |   | engines     |   +------+-------+   +------^------+
+              +------+------+   +-------------+          | spy              | raw slots
+                     | raw                               v                  |
               +------------------------------------------------+   +--------+------+
               | btp_history: raw history (256 crossings),      |-->| btp_readout:  |
               | spy history (128 crossings), freeze            |   | 8 events      |
@@ -31,25 +31,29 @@ lanes, and 16 channels on two 32-bit lanes.
 
 | Feature | State |
 |---|---|
-| Pedestal subtraction, phase select, per-channel delay of 0 to 7 crossings, saturation flags, masking | Built and tested |
+| Pedestal subtraction, phase select, per-channel delay of 0 to 7 crossings, saturation flags, masking with slice-gated input register | Built and tested |
+| Playback of up to 32 crossings from the test memory, started by a test pulse or by software, once or looping | Built and tested, see known issues |
 | Twelve (three) time-multiplexed 8-tap FIR engines, two coefficient banks with swap at the crossing boundary | Built and tested |
 | Three-point peak detector with the asymmetric tie rule, clip, scale shift, banked calibration LUT, saturation override once per saturated run, warm-up | Built and tested |
 | Frames with header, energies, raw slot and CRC-16, lane modes filtered, raw-only, constant and PRBS-31 | Built and tested |
 | APB register file, triplicated configuration with scrub, crossing timer with resync re-lock at any phase, BCR and misalignment, input and command errors | Built and tested |
-| Raw and spy histories with freeze, eight-event derandomizer, raw slots striped over the lanes | Built and tested, see known issues |
-| Playback from the test memory | Not built |
+| Raw and spy histories with freeze and written-word maps, eight-event derandomizer, raw slots striped over the lanes | Built and tested, see known issues |
 
 ## Using the block
 
 The specification of everything seen at the ports and registers is
-`doc/interface.rst`. The design description is `doc/design.rst`, and the design
-review table is `doc/design_review.rst`. Software uses `include/btp_regs.h`.
-The file lists are `rtl/btp_large.f` and `rtl/btp_small.f` (the small build
-defines `BTP_SMALL`), and `rtl/btp_sva.f` adds the bound checkers.
+`doc/interface.rst`. The design description is `doc/design.rst`, the design
+review table is `doc/design_review.rst`, and the test plan is
+`doc/verification.rst`. Software uses `include/btp_regs.h`. The file lists are
+`rtl/btp_large.f` and `rtl/btp_small.f` (the small build defines `BTP_SMALL`),
+and `rtl/btp_sva.f` adds the bound checkers. With `BTP_ASAP7` defined, the RAM
+wrapper instantiates the ASAP7 fakeram macros, whose simulation models are in
+`dv/macros/`.
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
-(`FLOW_HOME`).
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys and eqy,
+Python 3 with NumPy and SciPy, ccache for the mutant builds, and for synthesis
+and layout the OpenROAD flow scripts with the ASAP7 platform (`FLOW_HOME`) and
+Icarus Verilog.
 
 | Command | What it does |
 |---|---|
@@ -57,17 +61,22 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 | `make lint` | Verilator `-Wall` and slang on both builds, with and without the bound checkers |
 | `make elab` | Yosys elaboration of both builds: no unintended latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every top-level test and the FIR and readout unit tests in both builds, with assertions on, from random initial state |
-| `make coverage` | The same tests on builds with line and user coverage, then RTL line and branch coverage and the cover points of `doc/verification.rst` |
-| `make mutants` | Runs the one-line RTL faults of `dv/mutants.tsv` against their tests |
+| `make coverage` | The same tests on builds with line and user coverage, then RTL line and branch coverage and the cover points of the test plan |
+| `make formal` | SymbiYosys proofs of the readout, framer, FIR schedule and control properties at the small build's sizes |
+| `make mutants` | Each one-line RTL fault of `dv/mutants.tsv` against its tests (small build and unit testbenches first), or its eqy proof |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
-| `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow corner |
-| `make power` | Activity of the power test, then OpenSTA dynamic power on the netlist |
+| `make test-asap7` | `smoke` and `raw_freeze` in both builds with `BTP_ASAP7`, on the macro models |
+| `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow and fast corners |
+| `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
+| `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
+| `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
+| `make power` | The power test on the synthesized large netlist, masked and enabled, then OpenSTA dynamic power from its activity |
 
-The CI entry point is `.ci/run`. It installs the Python packages and runs
-`make ci`, which writes the time of each step to `build/ci_times.txt`. Without
-the mutant step, `make ci` took 17 minutes on 8 cores and 30 minutes on 2
-cores of a shared machine, most of it the two top-level coverage builds.
+The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
+which writes the time of each step to `build/ci_times.txt`.
+
+CI_TIMES_PLACEHOLDER
 
 ## Measured results
 
@@ -79,24 +88,49 @@ The figures below were measured with the make target named in each row.
 | Energy against the double-precision NumPy model | within 1 LSB | all exact: 38,400 energies (large), 6,400 (small) | `make test` (`numpy`) |
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
-| Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +387 ps (worst path: timer phase to readout slot data) | `make synth` |
-| Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
-| Cells and macros, large build after synthesis | | 540,333 cells and 151 fakeram macros (control 269,481, FIR 136,209, ingress 51,167, readout 28,053, peak 24,860, history 15,504, framer 14,895) | `make synth` |
-| Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
-| RTL line and branch coverage, both builds | 90 % each | lines 97.8 % (large and small), branches 99.2 % (large), 99.3 % (small), no exclusions | `make coverage` |
-| One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
+| Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
+COVERAGE_PLACEHOLDER
+| Formal proofs at the small build's sizes | every property proved | 10 of 10 proof tasks pass, all unbounded: 6 by abc pdr and 4 by k-induction (k = 12, 12, 16 and 36) | `make formal` |
+| One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
+| Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
+| Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
+| Cells and macros, large build after synthesis | | 548,912 cells and 151 fakeram macros (control 269,482, FIR 136,209, ingress 51,167, readout 28,053, peak 25,132, history 23,525, framer 15,180), before playback was added | `make synth` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds, before playback was added | `make test-asap7` |
+| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes, 319 cycles checked | `make netlist-x` |
+NETLIST_PLACEHOLDER
+| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured | `make power` |
+
+## Layout
+
+The large build is about 550,000 cells, and the small build about 171,000, so
+the stock OpenROAD flow lays out the block unit by unit, from one
+`syn/config.mk` and one `syn/constraint.sdc` at 440 MHz. A unit with interface
+ports gets a wrapper with flat ports in `syn/pnr/`. Port delays are taken from
+the clock at one register of the unit, because the flops on the other side of
+the ports sit on the same clock tree. The units laid out are given in the
+following table, with slack in ps at the slow (WC) and fast (BC) corners.
+
+| Unit laid out | Build | Cells | Macros | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `btp_fir_engine`, one of the twelve engines | large | 8,489 | 0 | 0 | 0 | +1041.3 / +1666.2 | +20.8 / +19.1 | `make pnr PNR_UNIT=fir_engine` |
+| `btp_xing_timer`, the crossing timer of control | large | 1,514 | 0 | 0 | 0 | +517.3 / +950.0 | +44.4 / +34.1 | `make pnr PNR_UNIT=xing_timer` |
+
+The framer, history, peak, readout and ingress (small build) have wrappers but
+no completed layout, and the rest of control and of the FIR array is not laid
+out (see known issues).
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Playback from the test memory is not built | The test-memory window and playback registers complete with PSLVERR. |
-| Power ratio not measured | `make power` maps the RTL activity onto the synthesized netlist, and only the 675 port pins match, so it stops without a figure. A gate-level simulation of the netlist is needed. |
-| No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
-| No formal runs | `make formal` is not set up yet, so that step of `make ci` fails. |
-| Cover points missed | No test sends a resync in timer phases 1 and 10 (both builds), 6 and 7 (large build) or 4 (small build), and none lowers `presetn` during an APB transfer. The four playback cover points wait for playback. |
-| CI time with the mutants not measured | The steps before the mutants take 17 minutes on 8 cores and 30 on 2 cores. Every mutant still rebuilds the whole testbench. |
-| TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
-| Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
-| Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
+| Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 549,000-cell netlist was stopped by the out-of-memory killer on the 24 GB machine it shared with other jobs, so there is no activity and no figure. This is the third attempt without a figure. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
+| Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` were laid out, and both meet every criterion. The framer reached detailed routing once and was stopped. The history failed clock-tree synthesis with an earlier SDC (hold on 3,830 endpoints, maximum buffer count reached), and neither has been rerun with the final SDC. Peak, readout and the small-build ingress were not run. The large control (269,000 cells) and FIR array (136,000) were not cut further. |
+| Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Placement adds hold buffers, but no history layout has shown it. |
+| Synthesis figures predate playback | `make synth`, `make test-asap7` and `make netlist-x` ran before the test memory was added, so the cell count leaves out twelve `fakeram7_256x32` macros and the playback logic. |
+NETLIST_ISSUE_PLACEHOLDER
+| APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
+| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
+| Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
+| Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
+| Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Liveness is not proved. |
+| KNOWN_COVER_PLACEHOLDER | |
