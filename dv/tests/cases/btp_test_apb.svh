@@ -83,7 +83,8 @@ task automatic test_apb();
     expect_slverr(REG_COEF + 20'(32'h20 * NUM_CHANNELS), 1);
     expect_slverr(REG_COEF + 20'h800 + 20'(32'h20 * NUM_CHANNELS), 0);
   end
-  expect_slverr(REG_LUT + 20'(32'h1000 * NUM_CHANNELS), 0);
+  // In the large build the test memory follows the last LUT channel.
+  if (NUM_CHANNELS < 64) expect_slverr(REG_LUT + 20'(32'h1000 * NUM_CHANNELS), 0);
   if (NUM_CHANNELS <= 32) begin
     expect_slverr(REG_MASK1, 0);
     expect_slverr(REG_MASK1, 1);
