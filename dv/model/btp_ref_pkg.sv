@@ -102,6 +102,7 @@ package btp_ref_pkg;
   localparam int unsigned H_PLAYBACK = 10;
   localparam int unsigned TEST_ACCESS_MAX = 4;
   localparam int unsigned PLAY_CMD_LEAD = 2;
+  localparam int unsigned START_STATUS_LEAD = 2;
   localparam int unsigned PULSE_STATUS_LEAD = 2;
 
   typedef enum {
@@ -792,8 +793,10 @@ package btp_ref_pkg;
       return out;
     endfunction
 
-    // Run rules at the start of crossing x in cycle t0
-    local function void play_crossing(longint unsigned t0, btp_ref_xing x);
+    // Start and end of a run at a crossing that starts in cycle t0. It comes
+    // before the commands of that cycle, so that a pulse in the first crossing
+    // after a run finds the run ended.
+    local function void play_boundary(longint unsigned t0);
       if (play_state == PLAY_STARTING && t0 >= play_start_after) begin
         play_state = PLAY_RUNNING;
         run_index  = 0;
@@ -804,8 +807,12 @@ package btp_ref_pkg;
         play_state = PLAY_IDLE;
         play_stopping = 0;
         st_playback.set(t0 + 1, 0);
-        return;
       end
+    endfunction
+
+    // Test-memory crossing of crossing x, in a run
+    local function void play_crossing(longint unsigned t0, btp_ref_xing x);
+      if (play_state != PLAY_RUNNING) return;
       x.played = 1;
       x.test_xing = run_loop ? run_index % run_length : run_index;
       run_index++;
@@ -825,6 +832,15 @@ package btp_ref_pkg;
       st_playback.set(status_from, 1);
     endfunction
 
+    // A START or pulse is refused while the status shows a run in the given cycles
+    local function bit play_status_set(longint unsigned first, longint unsigned last);
+      longint value;
+      for (longint unsigned t = first; t <= last; t++) begin
+        if (!st_playback.steady(t, t, value) || value != 0) return 1;
+      end
+      return 0;
+    endfunction
+
     local function void play_command(longint unsigned cycle, logic [31:0] w);
       if (w[2]) begin
         if (play_state != PLAY_IDLE && !play_stopping) begin
@@ -835,7 +851,8 @@ package btp_ref_pkg;
         st_armed.set(cycle + 1, 0);
         return;
       end
-      if (w[1] && play_state == PLAY_IDLE) play_request(cycle + PLAY_CMD_LEAD, cycle + 1);
+      if (w[1] && !play_status_set(cycle, cycle + 1))
+        play_request(cycle + PLAY_CMD_LEAD, cycle + START_STATUS_LEAD);
       if (w[0]) begin
         play_armed = 1;
         st_armed.set(cycle + 1, 1);
@@ -844,11 +861,15 @@ package btp_ref_pkg;
 
     // The clear of PLAYBACK_ARMED by a pulse has no stated cycle, so reads of
     // the two cycles after the pulse may see either value.
+    // A START in this same cycle has already asked for the same crossing, so
+    // the pulse joins that run and only clears ARMED.
     local function void play_pulse(longint unsigned cycle);
-      if (!play_armed || play_state != PLAY_IDLE) return;
+      if (!play_armed || play_status_set(cycle + 1, cycle + 1)) return;
       play_armed = 0;
       st_armed.set(cycle + 1, 0, 0);
       st_armed.set(cycle + 3, 0);
+      if (play_state == PLAY_STARTING && !play_stopping && play_start_after <= cycle + PHASES)
+        return;
       play_request(cycle + 1, cycle + PULSE_STATUS_LEAD);
     endfunction
 
@@ -929,6 +950,7 @@ package btp_ref_pkg;
         start = (phase == 0);
       end
       if (!locked) return;
+      if (start) play_boundary(cycle);
 
       // Commands
       command_count = in.cmd_bcr + in.cmd_l1a + in.cmd_test_pulse + in.cmd_resync;
@@ -1566,7 +1588,10 @@ package btp_ref_pkg;
           end
         end
         REG_PLAYBACK_CFG: expected = {23'd0, play_loop, 3'd0, 5'(play_xings)};
-        REG_PLAYBACK_CMD: expected = '0;
+        REG_PLAYBACK_CMD: begin
+          expected = '0;
+          if (rst_history.exists(cycle) && !rst_history[cycle]) expected_error = in.apb_write;
+        end
         REG_TEST_MEM: begin
           bit all_low;
           bit all_high;
@@ -1587,6 +1612,13 @@ package btp_ref_pkg;
             error_care = 1'b0;
             care = '0;
           end
+          if (expected_error && in.apb_slverr && cycle != first)
+            report($sformatf(
+                   "cycle %0d: test-memory access at %h refused %0d cycles after its first access cycle",
+                   cycle,
+                   in.apb_addr,
+                   cycle - first
+                   ));
           if (!expected_error && error_care && cycle > first + TEST_ACCESS_MAX)
             report($sformatf(
                    "cycle %0d: test-memory access at %h took %0d cycles",

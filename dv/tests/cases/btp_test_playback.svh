@@ -373,9 +373,10 @@ task automatic test_playback();
   play_expect_status(0, 0, "after the once run");
   compare_kept_energies();
 
-  // A START, then an armed test pulse, in cycle T(e) of a run of 2, while the
-  // status still shows the run. Each has no effect, and a STOP after each
-  // brings model and design together again should one of them start a run.
+  // A START in cycle T(e) of a run of 2, while the status still shows the run,
+  // has no effect. An armed test pulse of crossing e starts the next run with
+  // e + 1, because the status is clear in T(e) + 1. A STOP after each probe
+  // brings model and design together again should one of them differ.
   for (int probe = 0; probe < 2; probe++) begin
     longint unsigned t_next;
     longint unsigned t_end;
@@ -389,12 +390,13 @@ task automatic test_playback();
     if (probe == 0) play_command_at(t_end, PLAY_START);
     else cmd.send(CMD_TEST_PULSE, 0);
     wait_cycles(X_FRAME_BEAT0 + 4 * PHASES);
-    expect_true(play_count_frames(mark, cycle, 1) == 2, $sformatf(
-                "%s at T(e) of a run of 2: %0d crossings played",
+    expect_true(play_count_frames(mark, cycle, 1) == 2 + 2 * probe, $sformatf(
+                "%s at T(e) of a run of 2: %0d crossings played, expected %0d",
                 probe ? "test pulse" : "START",
-                play_count_frames(mark, cycle, 1)
+                play_count_frames(mark, cycle, 1),
+                2 + 2 * probe
                 ));
-    play_expect_status(0, probe == 1, probe ? "after a pulse at T(e)" : "after START at T(e)");
+    play_expect_status(0, 0, probe ? "after a pulse at T(e)" : "after START at T(e)");
     apb.write_ok(PLAY_CMD, PLAY_STOP);
     play_wait_idle(4);
     wait_cycles(X_FRAME_BEAT0 + 2 * PHASES);
