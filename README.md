@@ -94,6 +94,5 @@ The figures below were measured with the make target named in each row.
 | No coverage or formal runs | Not yet set up. |
 | CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
-| Test `playback` fails in both builds | An armed test pulse in crossing e, the first crossing after a once run, starts a new run, although `STATUS.PLAYBACK` still shows the run in that cycle and the specification gives such a pulse no effect. The specification or the design must change. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
