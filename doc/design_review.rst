@@ -192,34 +192,39 @@ the specification. It found the cases of the following table.
      - Serious
      - A STOP also ends a run that has started and not yet played. A STOP at
        or before the pulse cycle keeps the pulse from starting a run.
-     - ``playback``
+     - The reference model follows the rule, but no test writes a STOP in
+       those cycles yet. The ingress checker holds the run rules.
    * - 19
      - A test pulse in the first crossing after a run, and a START meeting a
        pulse, had no stated outcome.
      - Moderate
      - The rules are given by the status bit in the cycle after the request,
        and the table of requests that meet has both cases.
-     - ``playback``
+     - ``playback`` (a test pulse and a START in the first crossing after a
+       run)
    * - 20
      - The capture point of the run length was not stated, so a write to
        ``PLAYBACK_CFG`` near a start had two readings.
      - Moderate
      - The length and loop bit are taken in the START access cycle, or in the
        cycle of the test pulse.
-     - ``playback``
+     - The reference model follows the rule, but no test writes
+       ``PLAYBACK_CFG`` next to a start yet.
    * - 21
      - A ``PLAYBACK_CMD`` write during a core reset was accepted while the
        logic behind it was in reset.
      - Serious
      - The write completes with PSLVERR and changes nothing.
-     - ``playback_resets``
+     - The control checker (``a_play_command_in_reset``). No test writes
+       ``PLAYBACK_CMD`` during a core reset yet.
    * - 22
      - A test-memory access in flight when ``rst_n`` fell, and a refused
        access, had no stated completion.
      - Moderate
      - A refused access completes with PSLVERR in its first access cycle, and
        an access cut by the reset in the first reset cycle.
-     - ``playback_resets``
+     - ``playback`` (accesses during a run), ``playback_resets``, and the
+       control checker for an access cut by the reset
    * - 23
      - A test pulse in the crossing of a re-lock could start a run with the
        re-locking crossing, so a test-memory access admitted in the cycle after
