@@ -197,4 +197,28 @@ module btp_apb_bfm
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Split transfers: queue one and return at once, collect its result later
+  // ---------------------------------------------------------------------------
+  task automatic post(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
+                      output longint unsigned ticket);
+    request_t request;
+    request.write  = write;
+    request.addr   = addr;
+    request.wdata  = wdata;
+    request.ticket = next_ticket;
+    ticket         = next_ticket;
+    next_ticket++;
+    queue.push_back(request);
+  endtask
+
+  task automatic collect(input longint unsigned ticket, output logic [31:0] rdata,
+                         output bit slverr);
+    wait (done_tickets > ticket);
+    rdata  = result_data[ticket];
+    slverr = result_slverr[ticket];
+    result_data.delete(ticket);
+    result_slverr.delete(ticket);
+  endtask
+
 endmodule

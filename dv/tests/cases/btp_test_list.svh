@@ -183,6 +183,7 @@ endfunction
 `include "btp_test_resets.svh"
 `include "btp_test_errors.svh"
 `include "btp_test_resync.svh"
+`include "btp_test_resync_phases.svh"
 `include "btp_test_lanes.svh"
 `include "btp_test_apb.svh"
 `include "btp_test_random.svh"
@@ -218,6 +219,7 @@ string test_names[$] = '{
     "resets",
     "errors",
     "resync",
+    "resync_phases",
     "lanes",
     "apb",
     "random",
@@ -253,6 +255,7 @@ task automatic run_test(string name);
     "resets":      test_resets();
     "errors":      test_errors();
     "resync":      test_resync();
+    "resync_phases": test_resync_phases();
     "lanes":       test_lanes();
     "apb":         test_apb();
     "random":      test_random();
