@@ -57,7 +57,7 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_misaligned_bcr``
      - 6
    * - Resync, aligned and after strobe drift
-     - ``resync``, ``raw_resync``
+     - ``resync``, ``resync_phases``, ``raw_resync``
      - ``cg_resync_phase``
      - 4, 11
    * - Sample conditioning: pedestal, phase select, delay
@@ -145,7 +145,7 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      -
      - 13
    * - Clocks and resets: each reset alone, in traffic, access after it
-     - ``resets``, ``raw_resets``
+     - ``resets``, ``resync_phases``, ``raw_resets``
      - ``cov_core_reset_in_traffic``, ``cov_apb_reset_in_traffic``,
        ``cov_apb_reset_in_transfer``, ``cov_access_after_core_reset``,
        ``cov_access_after_apb_reset``

@@ -95,7 +95,7 @@ The figures below were measured with the make target named in each row.
 | Power ratio not measured | `make power` maps the RTL activity onto the synthesized netlist, and only the 675 port pins match, so it stops without a figure. A gate-level simulation of the netlist is needed. |
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No formal runs | `make formal` is not set up yet, so that step of `make ci` fails. |
-| Cover points missed | No test sends a resync in timer phases 1 and 10 (both builds), 6 and 7 (large build) or 4 (small build), and none lowers `presetn` during an APB transfer. The four playback cover points wait for playback. |
+| Cover points missed | The four playback cover points wait for playback. |
 | CI time with the mutants not measured | The steps before the mutants take 17 minutes on 8 cores and 30 on 2 cores. Every mutant still rebuilds the whole testbench. |
 | TMR upset test on the netlist not run | The three copies survive synthesis (checked by flop count), but no simulation of the netlist flips one. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
