@@ -12,11 +12,18 @@ function automatic int unsigned check_steady_frames(string what);
     if (mon.frames[i].lane != 0) continue;
     if (count != 0) begin
       expect_true(mon.frames[i].cycle == previous_cycle + PHASES, $sformatf(
-                  "%s: frame at cycle %0d, %0d cycles after the previous one", what,
-                  mon.frames[i].cycle, mon.frames[i].cycle - previous_cycle));
+                  "%s: frame at cycle %0d, %0d cycles after the previous one",
+                  what,
+                  mon.frames[i].cycle,
+                  mon.frames[i].cycle - previous_cycle
+                  ));
       expect_true(int'(mon.frames[i].header[31:20]) == (previous_number + 1) % ORBIT_DEFAULT,
-                  $sformatf("%s: crossing %0d follows crossing %0d", what,
-                            mon.frames[i].header[31:20], previous_number));
+                  $sformatf(
+                  "%s: crossing %0d follows crossing %0d",
+                  what,
+                  mon.frames[i].header[31:20],
+                  previous_number
+                  ));
     end
     previous_cycle  = mon.frames[i].cycle;
     previous_number = int'(mon.frames[i].header[31:20]);
@@ -31,8 +38,12 @@ task automatic hold_apb_reset_checked(int unsigned cycles);
     @(negedge clk);
     expect_true(!presetn, "presetn released early");
     expect_true(pready === 1'b0 && pslverr === 1'b0 && prdata === '0, $sformatf(
-                "cycle %0d of the APB reset: pready %b, pslverr %b, prdata %h", cycle, pready,
-                pslverr, prdata));
+                "cycle %0d of the APB reset: pready %b, pslverr %b, prdata %h",
+                cycle,
+                pready,
+                pslverr,
+                prdata
+                ));
   end
 endtask
 
@@ -71,8 +82,8 @@ task automatic test_resync_phases();
     cmd.send(CMD_RESYNC, phase);
     wait_crossings(2);
     apb.read_ok(REG_STATUS, data);
-    expect_true(data[1:0] == 2'b01, $sformatf(
-                "STATUS %h after a resync in phase %0d", data, phase));
+    expect_true(data[1:0] == 2'b01, $sformatf("STATUS %h after a resync in phase %0d", data, phase
+                ));
   end
   wait_crossings(LATENCY_CYCLES / PHASES + 3);
 
@@ -119,8 +130,11 @@ task automatic test_resync_phases();
     apb.collect(ticket, data, error);
     expect_true(!error, $sformatf("round %0d: restarted transfer gave pslverr", round));
     expect_true(apb.last_access_cycle > release_cycle, $sformatf(
-                "round %0d: transfer completed at cycle %0d, presetn rose at %0d", round,
-                apb.last_access_cycle, release_cycle));
+                "round %0d: transfer completed at cycle %0d, presetn rose at %0d",
+                round,
+                apb.last_access_cycle,
+                release_cycle
+                ));
     expect_true(apb.restarts == restarts + round + 1, $sformatf(
                 "round %0d: %0d transfers restarted", round, apb.restarts - restarts));
     if (round == 0) expect_true(data == 32'h4254_5047, $sformatf("ID read gave %h", data));
@@ -142,7 +156,10 @@ task automatic test_resync_phases();
   apb.collect(ticket, data, error);
   expect_true(!error && apb.last_access_cycle == release_cycle + 1, $sformatf(
               "read in the first cycle after reset: pslverr %b, access at %0d, release at %0d",
-              error, apb.last_access_cycle, release_cycle));
+              error,
+              apb.last_access_cycle,
+              release_cycle
+              ));
   expect_true(data == 32'(all_masked), $sformatf("MASK0 %h after the APB reset", data));
 
   // ---------------------------------------------------------------------------
@@ -170,8 +187,11 @@ task automatic test_resync_phases();
   foreach (mon.frames[i]) begin
     if (mon.frames[i].lane != 0) continue;
     for (int c = 0; c < NUM_CHANNELS; c++)
-      expect_true(mon.frames[i].energy[c] == 0, $sformatf(
-                  "crossing %0d channel %0d energy %0d after the APB reset",
-                  mon.frames[i].header[31:20], c, mon.frames[i].energy[c]));
+    expect_true(mon.frames[i].energy[c] == 0, $sformatf(
+                "crossing %0d channel %0d energy %0d after the APB reset",
+                mon.frames[i].header[31:20],
+                c,
+                mon.frames[i].energy[c]
+                ));
   end
 endtask
