@@ -179,20 +179,22 @@ synth:
 	$(MAKE) -C syn synth
 
 # -----------------------------------------------------------------------------
-# Gate-level simulation of the synthesized large build
+# Gate-level simulation of a synthesized build
 # -----------------------------------------------------------------------------
 # The netlist runs the testbench without bound checkers, on the platform cell
 # models and the macro models. The flop models come first and replace the UDP
 # flops of the SEQ library, so that a test can write a flop's state.
-NETLIST       = $(BUILD_DIR)/syn/large/results/asap7/btp_large/base/1_2_yosys.v
-NETLIST_DIR   = $(BUILD_DIR)/netlist
+NETLIST_BUILD ?= large
+NETLIST       = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/results/asap7/btp_$(NETLIST_BUILD)/base/1_2_yosys.v
+NETLIST_DIR   = $(BUILD_DIR)/netlist/$(NETLIST_BUILD)
 NETLIST_JOBS ?= 3
 NETLIST_CELLS = dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/dff.v $(ASAP7_CELLS)/empty.v \
                 $(addprefix -v ,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
 NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
                 -Wno-SPECIFYIGN -Wno-MODDUP --x-initial unique --x-assign unique \
                 --trace-saif --trace-underscore --preproc-token-limit 1000000 --output-split 20000 -CFLAGS -O1 \
-                +define+BTP_ASAP7 +define+BTP_NETLIST +define+BTP_TRACE
+                +define+BTP_ASAP7 +define+BTP_NETLIST +define+BTP_TRACE \
+                $(if $(filter small,$(NETLIST_BUILD)),+define+BTP_SMALL)
 
 $(NETLIST_DIR)/obj/Vbtp_tb: $(NETLIST) $(shell find dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -215,7 +217,7 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 # Verilator's SAIF counts toggles from $dumpvars to the end of the run but
 # gives the whole run as its duration, so both absolute figures are scaled
 # down by the same factor and their ratio is not changed.
-POWER_DIR = $(BUILD_DIR)/syn/large/power
+POWER_DIR = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
 
 power: $(NETLIST_DIR)/obj/Vbtp_tb
 	@mkdir -p $(POWER_DIR)
@@ -223,7 +225,7 @@ power: $(NETLIST_DIR)/obj/Vbtp_tb
 	grep -q "^TEST PASSED power" $(POWER_DIR)/enabled.log
 	$(NETLIST_RUN) +test=power +power_masked +vcd=$(POWER_DIR)/masked.saif > $(POWER_DIR)/masked.log 2>&1
 	grep -q "^TEST PASSED power" $(POWER_DIR)/masked.log
-	$(MAKE) -C syn power
+	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
 
 clean:
 	rm -rf $(BUILD_DIR)
