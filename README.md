@@ -60,10 +60,10 @@ and SciPy, and for synthesis the OpenROAD flow scripts with the ASAP7 platform
 | `make mutants` | Runs the one-line RTL faults of `dv/mutants.tsv` against their tests |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
-| `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow corner |
+| `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow corner |
 | `make test-asap7` | `smoke` and `raw_freeze` in both builds with `BTP_ASAP7`, on the macro models and the platform's clock-gate cell |
-| `make netlist-test` | `smoke` and the TMR upset test on the synthesized large netlist, with the platform's cell models |
-| `make power` | The power test on the synthesized large netlist, masked and enabled, then OpenSTA dynamic power from that activity |
+| `make netlist-test` | `smoke` and the TMR upset test on the synthesized netlist, with the platform's cell models (`NETLIST_BUILD=small` for the small build, large by default) |
+| `make power` | The power test on the synthesized netlist (`NETLIST_BUILD` as above), masked and enabled, then OpenSTA dynamic power from that activity |
 
 The CI entry point is `.ci/run`. It installs the Python packages, builds the
 simulations and runs `make ci`, which took about 30 minutes on 8 cores, most
@@ -83,6 +83,8 @@ The figures below were measured with the make target named in each row.
 | Setup slack at the slow corner before placement, data pins, large build, 440 MHz | not negative | +377 ps (worst path: timer phase to readout slot data) | `make synth` |
 | Hold slack before placement | not negative | +12.6 ps at the slow corner, fast corner not run | `make synth` |
 | Cells and macros, large build after synthesis | | 548,912 cells and 151 fakeram macros (control 269,482, FIR 136,209, ingress 51,167, readout 28,053, peak 25,132, history 23,525, framer 15,180), of them 82,044 flops and 1,710 clock gates | `make synth` |
+| Setup slack at the slow corner before placement, data pins, small build, 440 MHz | not negative | +646.3 ps, hold +12.6 ps | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 179,491 cells and 51 fakeram macros (control 71,453, FIR 35,950, readout 28,238, history 15,225, ingress 14,464, peak 8,183, framer 5,814) | `make synth BTP_BUILD=small` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds | `make test-asap7` |
 | Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
 | One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
@@ -96,6 +98,6 @@ The figures below were measured with the make target named in each row.
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No coverage or formal runs | Not yet set up. |
 | CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
-| Netlist tests not run | `make netlist-test` runs `smoke` and a netlist variant of `tmr` (one mask copy bit and one coefficient copy bit flipped by flop name, voted value, energies, scrub and `TMR_ERR_COUNT` checked) on the synthesized netlist. The netlist build did not complete (see above), so neither has run. |
+| Netlist tests not run | `make netlist-test` runs `smoke` and a netlist variant of `tmr` (one mask copy bit and one coefficient copy bit flipped by flop name, voted value, energies, scrub and `TMR_ERR_COUNT` checked) on the synthesized netlist. The Verilator build of the large netlist ran out of memory on a 24 GB machine shared with other jobs, so the small build was used instead (`make netlist-test NETLIST_BUILD=small`, 179,491 cells). Its verilation used about 3.5 GB but had not finished after more than 20 minutes, most of it in two front-end passes that grow with the size of a netlist module, and it was stopped without a binary. Neither test has run on either build, so both count as failed. The flop and macro names that the tests use were checked against the small netlist by hand. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
