@@ -86,6 +86,7 @@ The figures below were measured with the make target named in each row.
 | Setup slack at the slow corner before placement, data pins, small build, 440 MHz | not negative | +646.3 ps, hold +12.6 ps | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 179,491 cells and 51 fakeram macros (control 71,453, FIR 35,950, readout 28,238, history 15,225, ingress 14,464, peak 8,183, framer 5,814) | `make synth BTP_BUILD=small` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds | `make test-asap7` |
+| Gate-level tests, synthesized small netlist, platform cell models | pass | `smoke` and `tmr` pass: 79 and 214 crossings of both lanes, 2,528 and 6,848 energies checked against the model, latency 33 cycles, both copy upsets voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Dynamic power with 48 of 64 channels masked, routed netlist | below 40 % of all enabled | not measured | `make power` |
 | One-line RTL faults of `dv/mutants.tsv` killed by their tests | all but at most two waived | 25 of 30 killed, 2 waived as equivalent, 3 listed below | `make mutants` |
 
@@ -98,6 +99,6 @@ The figures below were measured with the make target named in each row.
 | No layout | `make pnr` does not exist yet. Timing is pre-placement and data pins only. |
 | No coverage or formal runs | Not yet set up. |
 | CI takes about 30 minutes | The aim is ten. Every mutant rebuilds the whole testbench. |
-| Netlist tests not run | `make netlist-test` runs `smoke` and a netlist variant of `tmr` (one mask copy bit and one coefficient copy bit flipped by flop name, voted value, energies, scrub and `TMR_ERR_COUNT` checked) on the synthesized netlist. The Verilator build of the large netlist ran out of memory on a 24 GB machine shared with other jobs, so the small build was used instead (`make netlist-test NETLIST_BUILD=small`, 179,491 cells). Its verilation used about 3.5 GB but had not finished after more than 20 minutes, most of it in two front-end passes that grow with the size of a netlist module, and it was stopped without a binary. Neither test has run on either build, so both count as failed. The flop and macro names that the tests use were checked against the small netlist by hand. |
+| Netlist tests run on the small build only | `make netlist-test` runs `smoke` and a netlist variant of `tmr` (one mask copy bit and one coefficient copy bit flipped by flop name, voted value, energies, scrub and `TMR_ERR_COUNT` checked) on the synthesized netlist. The Verilator build of the large netlist ran out of memory on a 24 GB machine shared with other jobs, so the tests were run on the small build (`make netlist-test NETLIST_BUILD=small`). That build took about 38 minutes and 3.5 GB, most of it in verilation. Neither test has run on the large netlist. |
 | Mutant 18 survives | The mutant copies two crossings for N = 4. That only shows when the second crossing was not recorded (the incomplete flag is then set wrongly), and no test accepts with N = 4 at a freeze boundary yet. |
 | Mutants 23 and 24 survive | Both are believed equivalent (an unused extra word read, a write beyond an array) but are not proved with eqy. |
