@@ -67,7 +67,7 @@ Icarus Verilog.
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
 | `make test-asap7` | `smoke` and `raw_freeze` in both builds with `BTP_ASAP7`, on the macro models |
-| `make synth` | OpenROAD flow synthesis of the large build for ASAP7, then OpenSTA at the slow and fast corners |
+| `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
@@ -97,7 +97,9 @@ COVERAGE_PLACEHOLDER
 | Cells and macros, large build after synthesis | | 548,912 cells and 151 fakeram macros (control 269,482, FIR 136,209, ingress 51,167, readout 28,053, peak 25,132, history 23,525, framer 15,180), before playback was added | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds, before playback was added | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes, 319 cycles checked | `make netlist-x` |
-NETLIST_PLACEHOLDER
+| Gate-level tests, synthesized small netlist, platform cell models | pass | `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
+| Setup slack before placement, data pins, small build, 440 MHz | not negative | +646.3 ps at the slow corner, hold +12.6 ps | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 179,491 cells and 51 fakeram macros (control 71,453, FIR 35,950, readout 28,238, history 15,225, ingress 14,464, peak 8,183, framer 5,814) | `make synth BTP_BUILD=small` |
 | Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured | `make power` |
 
 ## Layout
@@ -126,8 +128,8 @@ out (see known issues).
 | Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 549,000-cell netlist was stopped by the out-of-memory killer on the 24 GB machine it shared with other jobs, so there is no activity and no figure. This is the third attempt without a figure. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
 | Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` were laid out, and both meet every criterion. The framer reached detailed routing once and was stopped. The history failed clock-tree synthesis with an earlier SDC (hold on 3,830 endpoints, maximum buffer count reached), and neither has been rerun with the final SDC. Peak, readout and the small-build ingress were not run. The large control (269,000 cells) and FIR array (136,000) were not cut further. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Placement adds hold buffers, but no history layout has shown it. |
-| Synthesis figures predate playback | `make synth`, `make test-asap7` and `make netlist-x` ran before the test memory was added, so the cell count leaves out twelve `fakeram7_256x32` macros and the playback logic. |
-NETLIST_ISSUE_PLACEHOLDER
+| Synthesis figures predate playback | The large-build `make synth`, `make test-asap7` and `make netlist-x` ran before the test memory was added, so the large cell count leaves out twelve `fakeram7_256x32` macros and the playback logic. The small-build synthesis and netlist tests include playback. |
+| Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
 | Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
 | Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
