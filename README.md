@@ -128,7 +128,7 @@ out (see known issues).
 | Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 549,000-cell netlist was stopped by the out-of-memory killer on the 24 GB machine it shared with other jobs, so there is no activity and no figure. This is the third attempt without a figure. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
 | Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` were laid out, and both meet every criterion. The framer reached detailed routing once and was stopped. The history failed clock-tree synthesis with an earlier SDC (hold on 3,830 endpoints, maximum buffer count reached), and neither has been rerun with the final SDC. Peak, readout and the small-build ingress were not run. The large control (269,000 cells) and FIR array (136,000) were not cut further. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Placement adds hold buffers, but no history layout has shown it. |
-| Synthesis figures predate playback | The large-build `make synth`, `make test-asap7` and `make netlist-x` ran before the test memory was added, so the large cell count leaves out twelve `fakeram7_256x32` macros and the playback logic. The small-build synthesis and netlist tests include playback. |
+| Synthesis and netlist figures predate playback | `make synth` (both builds), `make test-asap7`, `make netlist-x` and `make netlist-test` ran on the RTL before the test memory, the playback logic and the slice-gated input register were added. The cell counts leave them out, and none of the netlist checks has run on them. |
 | Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
 | Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
