@@ -139,8 +139,10 @@ in the following table.
      - Serious
      - The first synthesis showed the merge (MASK0 kept 32 of its 96 flops).
        Each copy is now a module of its own with ``keep_hierarchy``.
-     - ``make synth`` flop count of MASK0. The upset test on the netlist is
-       not yet run.
+     - ``make synth`` flop count of MASK0, and ``make netlist-test
+       NETLIST_BUILD=small`` (one mask copy and one coefficient copy flipped
+       in the synthesized small netlist, voted out, scrubbed and counted). The
+       large netlist has not run it.
    * - 14
      - An unfreeze cleared the written-word map while accepted events still
        waited to be copied, so they were delivered as zeros.
