@@ -263,22 +263,24 @@ which case it is printed with its reason.
 Results
 =======
 
-The figures below were measured by ``make coverage`` on seed 1, with all 27
-top-level tests and both unit testbenches passing in each build. No line is
-excluded. The misses in the table are in the known-issues list.
+The figures below were measured by ``make coverage`` on seed 1 in the CI run,
+with all 32 top-level tests and both unit testbenches passing in each build.
+No line is excluded.
 
 .. table:: Coverage results
 
-   ==============================  ===========================  ===========================
-   Figure                          Large                        Small
-   ==============================  ===========================  ===========================
-   RTL lines (goal 90 %)           97.8 % (1,325 of 1,355)      97.8 % (1,333 of 1,363)
-   RTL branches (goal 90 %)        99.2 % (525 of 529)          99.3 % (535 of 539)
-   Lowest file, lines              ``btp_spy_history`` 90.6 %   ``btp_spy_history`` 90.6 %
-   Cover bins hit                  56 of 65                     52 of 60
-   Resync phases never hit         1, 6, 7, 10                  1, 4, 10
-   Other cover points missed       Reset in transfer, playback  Reset in transfer, playback
-   ==============================  ===========================  ===========================
+   ==============================  =================================  =================================
+   Figure                          Large                              Small
+   ==============================  =================================  =================================
+   RTL lines (goal 90 %)           97.5 % (1,465 of 1,502)            97.5 % (1,473 of 1,510)
+   RTL branches (goal 90 %)        99.0 % (588 of 594)                98.8 % (597 of 604)
+   Lowest file, lines              ``btp_test_memory`` 78.8 %         ``btp_test_memory`` 78.8 %
+   Cover bins hit                  65 of 65                           60 of 60
+   ==============================  =================================  =================================
+
+The lines missed in ``btp_test_memory`` are those of the parked write, which
+only a test-memory write meeting a played read reaches. No top-level test
+reaches it yet, and the known-issues list says so.
 
 Formal proofs
 =============

@@ -13,10 +13,13 @@ module btp_apb_formal
     input logic [APB_ADDR_W-1:0] paddr_in,
     input logic [APB_DATA_W-1:0] pwdata_in,
     input logic                  lut_ack_in,
+    input logic                  test_ack_in,
     input logic                  raw_ack_in,
     input logic                  spy_ack_in,
     input logic                  raw_frozen_in,
-    input logic                  spy_frozen_in
+    input logic                  spy_frozen_in,
+    input logic                  playing_in,
+    input logic                  armed_in
 );
 
   typedef enum logic [1:0] {
@@ -90,19 +93,101 @@ module btp_apb_formal
   // Memory ports
   // ---------------------------------------------------------------------------
   // Each memory acknowledges a request that it sees held.
+  btp_mem_if #(
+      .ADDR_W(LUT_MEM_ADDR_W),
+      .DATA_W(ENERGY_W)
+  ) lut_access ();
+
+  btp_mem_if #(
+      .ADDR_W(TEST_MEM_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) test_access ();
+
+  btp_mem_if #(
+      .ADDR_W(RAW_MEM_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) raw_access ();
+
+  btp_mem_if #(
+      .ADDR_W(SPY_MEM_ADDR_W),
+      .DATA_W(APB_DATA_W)
+  ) spy_access ();
+
   logic lut_req;
+  logic test_req;
   logic raw_req;
   logic spy_req;
   logic lut_ack;
+  logic test_ack;
   logic raw_ack;
   logic spy_ack;
 
-  assign lut_ack = lut_ack_in && lut_req;
-  assign raw_ack = raw_ack_in && raw_req;
-  assign spy_ack = spy_ack_in && spy_req;
+  assign lut_req           = lut_access.req;
+  assign test_req          = test_access.req;
+  assign raw_req           = raw_access.req;
+  assign spy_req           = spy_access.req;
+  assign lut_ack           = lut_ack_in && lut_req;
+  assign test_ack          = test_ack_in && test_req;
+  assign raw_ack           = raw_ack_in && raw_req;
+  assign spy_ack           = spy_ack_in && spy_req;
+  assign lut_access.ack    = lut_ack;
+  assign test_access.ack   = test_ack;
+  assign raw_access.ack    = raw_ack;
+  assign spy_access.ack    = spy_ack;
+  assign lut_access.rdata  = '0;
+  assign test_access.rdata = '0;
+  assign raw_access.rdata  = '0;
+  assign spy_access.rdata  = '0;
 
   // ---------------------------------------------------------------------------
-  // Unit under proof
+  // Memory windows
+  // ---------------------------------------------------------------------------
+  // The slave and its windows are joined as in btp_control, with a refused
+  // test-memory access completing beside the registered response.
+  logic                  window_hit;
+  logic                  window_fault;
+  logic                  window_start;
+  logic                  window_done;
+  logic                  window_error;
+  logic [APB_DATA_W-1:0] window_rdata;
+  logic                  window_refused;
+  logic                  apb_ready;
+  logic                  apb_error;
+  logic [APB_DATA_W-1:0] apb_rdata;
+  logic                  refuse_now;
+
+  btp_ctrl_windows u_windows (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .presetn    (presetn),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .raw_frozen (raw_frozen_in),
+      .spy_frozen (spy_frozen_in),
+      .playing    (playing_in),
+      .hit        (window_hit),
+      .fault      (window_fault),
+      .start      (window_start),
+      .done       (window_done),
+      .error      (window_error),
+      .rdata      (window_rdata),
+      .refused    (window_refused),
+      .lut_access (lut_access.master),
+      .test_access(test_access.master),
+      .raw_access (raw_access.master),
+      .spy_access (spy_access.master)
+  );
+
+  assign refuse_now = presetn && window_refused;
+  assign pready     = apb_ready || refuse_now;
+  assign pslverr    = apb_error || refuse_now;
+  assign prdata     = refuse_now ? '0 : apb_rdata;
+
+  // ---------------------------------------------------------------------------
+  // Slave
   // ---------------------------------------------------------------------------
   btp_ctrl_apb dut (
       .clk                  (clk),
@@ -113,27 +198,15 @@ module btp_apb_formal
       .pwrite               (pwrite),
       .paddr                (paddr),
       .pwdata               (pwdata),
-      .prdata               (prdata),
-      .pready               (pready),
-      .pslverr              (pslverr),
-      .lut_req              (lut_req),
-      .lut_write            (),
-      .lut_addr             (),
-      .lut_wdata            (),
-      .lut_ack              (lut_ack),
-      .lut_rdata            ('0),
-      .raw_req              (raw_req),
-      .raw_write            (),
-      .raw_addr             (),
-      .raw_wdata            (),
-      .raw_ack              (raw_ack),
-      .raw_rdata            ('0),
-      .spy_req              (spy_req),
-      .spy_write            (),
-      .spy_addr             (),
-      .spy_wdata            (),
-      .spy_ack              (spy_ack),
-      .spy_rdata            ('0),
+      .prdata               (apb_rdata),
+      .pready               (apb_ready),
+      .pslverr              (apb_error),
+      .window_hit           (window_hit),
+      .window_fault         (window_fault),
+      .window_start         (window_start),
+      .window_done          (window_done),
+      .window_error         (window_error),
+      .window_rdata         (window_rdata),
       .raw_frozen           (raw_frozen_in),
       .spy_frozen           (spy_frozen_in),
       .event_num            ('0),
@@ -145,6 +218,13 @@ module btp_apb_formal
       .trigger_spy          (),
       .unfreeze_raw         (),
       .unfreeze_spy         (),
+      .play_arm             (),
+      .play_start           (),
+      .play_stop            (),
+      .play_running         (playing_in),
+      .play_armed           (armed_in),
+      .last_xing            ('0),
+      .loop                 (1'b0),
       .locked_next          (1'b0),
       .resync_pending_next  (1'b0),
       .misaligned_next      (1'b0),
@@ -169,6 +249,7 @@ module btp_apb_formal
       .lane_mode_write      (),
       .readout_cfg_write    (),
       .freeze_cfg_write     (),
+      .playback_cfg_write   (),
       .lane_const_write     (),
       .channel_write        (),
       .coef_write           (),
@@ -178,6 +259,8 @@ module btp_apb_formal
       .write_nsamples       (),
       .write_freeze_raw     (),
       .write_freeze_spy     (),
+      .write_last_xing      (),
+      .write_loop           (),
       .write_pedestal       (),
       .write_phase_sel      (),
       .write_delay          (),
@@ -214,45 +297,56 @@ module btp_apb_formal
   // A request raised before the setup cycle of a transfer belongs to an
   // earlier one, so its acknowledge must not complete this transfer.
   logic lut_target;
+  logic test_target;
   logic raw_target;
   logic spy_target;
   logic lut_raised_q;
+  logic test_raised_q;
   logic raw_raised_q;
   logic spy_raised_q;
   logic lut_prev_q;
+  logic test_prev_q;
   logic raw_prev_q;
   logic spy_prev_q;
   logic lut_owned_q;
+  logic test_owned_q;
   logic raw_owned_q;
   logic spy_owned_q;
   logic memory_owned;
 
-  assign lut_target = (paddr[19:18] == 2'b01);
-  assign raw_target = (paddr[19:17] == 3'b101);
-  assign spy_target = (paddr[19:16] == 4'hC);
+  assign lut_target  = (paddr[19:18] == 2'b01);
+  assign test_target = (paddr[19:16] == 4'h8);
+  assign raw_target  = (paddr[19:17] == 3'b101);
+  assign spy_target  = (paddr[19:16] == 4'hC);
 
   always_ff @(posedge clk) begin
-    lut_prev_q <= lut_req;
-    raw_prev_q <= raw_req;
-    spy_prev_q <= spy_req;
+    lut_prev_q  <= lut_req;
+    test_prev_q <= test_req;
+    raw_prev_q  <= raw_req;
+    spy_prev_q  <= spy_req;
     if (state_q == BUS_SETUP) begin
-      lut_raised_q <= 1'b0;
-      raw_raised_q <= 1'b0;
-      spy_raised_q <= 1'b0;
-      lut_owned_q  <= 1'b0;
-      raw_owned_q  <= 1'b0;
-      spy_owned_q  <= 1'b0;
+      lut_raised_q  <= 1'b0;
+      test_raised_q <= 1'b0;
+      raw_raised_q  <= 1'b0;
+      spy_raised_q  <= 1'b0;
+      lut_owned_q   <= 1'b0;
+      test_owned_q  <= 1'b0;
+      raw_owned_q   <= 1'b0;
+      spy_owned_q   <= 1'b0;
     end else begin
-      lut_raised_q <= lut_raised_q || (lut_req && !lut_prev_q);
-      raw_raised_q <= raw_raised_q || (raw_req && !raw_prev_q);
-      spy_raised_q <= spy_raised_q || (spy_req && !spy_prev_q);
-      lut_owned_q  <= lut_owned_q || (lut_ack && (lut_raised_q || !lut_prev_q));
-      raw_owned_q  <= raw_owned_q || (raw_ack && (raw_raised_q || !raw_prev_q));
-      spy_owned_q  <= spy_owned_q || (spy_ack && (spy_raised_q || !spy_prev_q));
+      lut_raised_q  <= lut_raised_q || (lut_req && !lut_prev_q);
+      test_raised_q <= test_raised_q || (test_req && !test_prev_q);
+      raw_raised_q  <= raw_raised_q || (raw_req && !raw_prev_q);
+      spy_raised_q  <= spy_raised_q || (spy_req && !spy_prev_q);
+      lut_owned_q   <= lut_owned_q || (lut_ack && (lut_raised_q || !lut_prev_q));
+      test_owned_q  <= test_owned_q || (test_ack && (test_raised_q || !test_prev_q));
+      raw_owned_q   <= raw_owned_q || (raw_ack && (raw_raised_q || !raw_prev_q));
+      spy_owned_q   <= spy_owned_q || (spy_ack && (spy_raised_q || !spy_prev_q));
     end
   end
 
-  assign memory_owned = (!lut_target || lut_owned_q) && (!raw_target || raw_owned_q)
+  assign memory_owned = (!lut_target || lut_owned_q) && (!test_target || test_owned_q)
+                     && (!raw_target || raw_owned_q)
                      && (!spy_target || spy_owned_q);
 
   // ---------------------------------------------------------------------------

@@ -89,7 +89,8 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-COVERAGE_PLACEHOLDER
+| RTL line and branch coverage, both builds | 90 % each | lines 97.5 % (large and small), branches 99.0 % (large) and 98.8 % (small), no exclusions | `make coverage` |
+| Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
 | Formal proofs at the small build's sizes | every property proved | 10 of 10 proof tasks pass, all unbounded: 6 by abc pdr and 4 by k-induction (k = 12, 12, 16 and 36) | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
@@ -135,4 +136,3 @@ out (see known issues).
 | Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Liveness is not proved. |
-| KNOWN_COVER_PLACEHOLDER | |
