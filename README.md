@@ -76,7 +76,28 @@ Icarus Verilog.
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
 
-CI_TIMES_PLACEHOLDER
+The step times of one `.ci/run` in a clean clone with an empty HOME, on 8
+cores, are given in the following table. The `formal` step of that run failed,
+because the APB proof harness still described the control unit before its
+memory windows moved into `btp_ctrl_windows`. The harness was then fixed, and
+`make formal` alone passed all 10 proof tasks in 123 s on the same machine.
+
+| Step | Time on 8 cores | Result |
+|---|---|---|
+| `lint` | 30 s | passed |
+| `elab` | 32 s | passed |
+| `test` (coverage builds) | 1,762 s | 68 of 68 runs passed |
+| `coverage` | 1 s | passed |
+| `formal` | 99 s | failed in that run, 123 s and passed after the harness fix |
+| `mutants` | MUTANT_TIME | MUTANT_RESULT |
+
+Most of the `test` step is one compile. The test sequence of the large
+coverage testbench is a single function of about 130,000 lines, and GCC takes
+about 25 minutes on it at `-O1`. At `-O0` the same testbench builds in 4
+minutes, but its `raw_load` run had not finished after 10 minutes (stopped),
+so the simulations stay at `-O1`. The whole CI run was not timed on 2 cores. Before playback was added,
+the steps before `formal` took 30 minutes with `taskset` on 2 cores, and the
+mutant step 20 minutes.
 
 ## Measured results
 
@@ -134,5 +155,6 @@ out (see known issues).
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
 | Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
 | Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
+| CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Liveness is not proved. |
