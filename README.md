@@ -89,7 +89,7 @@ memory windows moved into `btp_ctrl_windows`. The harness was then fixed, and
 | `test` (coverage builds) | 1,762 s | 68 of 68 runs passed |
 | `coverage` | 1 s | passed |
 | `formal` | 99 s | failed in that run, 123 s and passed after the harness fix |
-| `mutants` | MUTANT_TIME | MUTANT_RESULT |
+| `mutants` | 1,159 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
 
 Most of the `test` step is one compile. The test sequence of the large
 coverage testbench is a single function of about 130,000 lines, and GCC takes
