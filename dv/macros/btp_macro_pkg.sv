@@ -22,6 +22,14 @@ package btp_macro_pkg;
     return key;
   endfunction
 
+  // Path of the instance that holds the given one
+  function automatic string parent_path(input string path);
+    for (int i = path.len() - 1; i >= 0; i--) begin
+      if (path[i] == ".") return path.substr(0, i - 1);
+    end
+    return path;
+  endfunction
+
   function automatic void store(input string path, input int unsigned address, input word_t value);
     images[path_key(path)][address] = value;
   endfunction
