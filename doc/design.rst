@@ -264,9 +264,10 @@ free-running counter that gives the scrub strobe every 1,024 cycles. The status
 registers (``u_status``) hold the overflow flag and count and the bank-swap
 request, and the crossing timer (``u_timer``) holds the rest of the status.
 
-The test memory and the two histories share one port module,
-``btp_ctrl_mem_port``. It checks in the first access cycle whether the access
-is allowed (history frozen, or no playback run for the test memory). A refused
+The LUT, the test memory and the two histories share one port module,
+``btp_ctrl_mem_port``. The LUT port is always allowed and launches its request
+in the setup cycle. The other ports check in the first access cycle whether
+the access is allowed (history frozen, or no playback run for the test memory). A refused
 history read completes with PSLVERR in the next cycle. A refused test-memory
 access, and one in flight when ``rst_n`` falls, completes with PSLVERR in the
 same cycle, so ``play.running`` and ``rst_n`` reach ``pready`` and ``pslverr``

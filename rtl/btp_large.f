@@ -39,7 +39,6 @@ rtl/framer/btp_lane_tx.sv
 rtl/framer/btp_framer.sv
 rtl/control/btp_ctrl_mem_port.sv
 rtl/control/btp_ctrl_windows.sv
-rtl/control/btp_ctrl_lut_port.sv
 rtl/control/btp_ctrl_apb.sv
 rtl/control/btp_ctrl_regs.sv
 rtl/control/btp_status_regs.sv

@@ -1,33 +1,35 @@
 // =============================================================================
-// btp_ctrl_mem_port.sv : APB access port to a history or test memory
+// btp_ctrl_mem_port.sv : APB access port to a memory behind control
 // =============================================================================
 
 module btp_ctrl_mem_port
   import btp_pkg::*;
 #(
-    parameter int unsigned ADDR_W = 15
+    parameter int unsigned ADDR_W       = 15,
+    parameter int unsigned DATA_W       = APB_DATA_W,
+    parameter bit          EARLY_LAUNCH = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
     input logic presetn,
 
     // APB side
-    input  logic                  start,
-    input  logic                  write,
-    input  logic [    ADDR_W-1:0] start_addr,
-    input  logic [APB_DATA_W-1:0] wdata,
-    input  logic                  allowed,
-    output logic                  done,
-    output logic                  error,
-    output logic [APB_DATA_W-1:0] rdata,
+    input  logic              start,
+    input  logic              write,
+    input  logic [ADDR_W-1:0] start_addr,
+    input  logic [DATA_W-1:0] wdata,
+    input  logic              allowed,
+    output logic              done,
+    output logic              error,
+    output logic [DATA_W-1:0] rdata,
 
     // Memory request
-    output logic                  mem_req,
-    output logic                  mem_write,
-    output logic [    ADDR_W-1:0] mem_addr,
-    output logic [APB_DATA_W-1:0] mem_wdata,
-    input  logic                  mem_ack,
-    input  logic [APB_DATA_W-1:0] mem_rdata
+    output logic              mem_req,
+    output logic              mem_write,
+    output logic [ADDR_W-1:0] mem_addr,
+    output logic [DATA_W-1:0] mem_wdata,
+    input  logic              mem_ack,
+    input  logic [DATA_W-1:0] mem_rdata
 );
 
   // ---------------------------------------------------------------------------
@@ -36,24 +38,28 @@ module btp_ctrl_mem_port
   // The access is checked in the first access cycle, the cycle whose
   // status a register read would return. A history unfreeze takes effect two
   // cycles after its own access cycle, so a check in the setup cycle could
-  // still let a read through to a recording history.
-  logic                  busy_q;
-  logic                  check_q;
-  logic                  owned_q;
-  logic                  req_q;
-  logic                  write_q;
-  logic [    ADDR_W-1:0] addr_q;
-  logic [APB_DATA_W-1:0] wdata_q;
-  logic                  refuse;
-  logic                  abort;
-  logic                  launch;
+  // still let a read through to a recording history. A port that is always
+  // allowed (EARLY_LAUNCH, with allowed tied high) launches in the setup cycle.
+  logic              busy_q;
+  logic              check_q;
+  logic              owned_q;
+  logic              req_q;
+  logic              write_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic              refuse;
+  logic              abort;
+  logic              setup_launch;
+  logic              launch;
 
-  assign refuse = busy_q && check_q && (!allowed || !rst_n);
-  assign abort  = busy_q && !check_q && !rst_n;
-  assign launch = presetn && rst_n && busy_q && !owned_q && !req_q && (allowed || !check_q);
-  assign done   = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
-  assign error  = refuse || abort;
-  assign rdata  = mem_rdata;
+  assign refuse       = busy_q && check_q && (!allowed || !rst_n);
+  assign abort        = busy_q && !check_q && !rst_n;
+  assign setup_launch = EARLY_LAUNCH && start;
+  assign launch       = presetn && rst_n && !req_q
+                     && (setup_launch || (busy_q && !owned_q && (allowed || !check_q)));
+  assign done         = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
+  assign error        = refuse || abort;
+  assign rdata        = mem_rdata;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
@@ -101,9 +107,9 @@ module btp_ctrl_mem_port
 
   always_ff @(posedge clk) begin
     if (launch) begin
-      mem_write <= write_q;
-      mem_addr  <= addr_q;
-      mem_wdata <= wdata_q;
+      mem_write <= setup_launch ? write : write_q;
+      mem_addr  <= setup_launch ? start_addr : addr_q;
+      mem_wdata <= setup_launch ? wdata : wdata_q;
     end
   end
 

@@ -84,25 +84,33 @@ module btp_ctrl_windows
   // ---------------------------------------------------------------------------
   // Calibration LUT
   // ---------------------------------------------------------------------------
-  logic lut_done;
-  logic lut_abort;
-  logic write_q;
+  logic                lut_done;
+  logic                lut_error;
+  logic [ENERGY_W-1:0] lut_rdata;
+  logic                write_q;
 
-  btp_ctrl_lut_port u_lut_port (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .presetn  (presetn),
-      .start    (start && lut_hit),
-      .write    (pwrite),
-      .addr     ({paddr[LUT_CH_LSB+:CH_IDX_W], paddr[WORD_LSB+:LUT_ADDR_W]}),
-      .wdata    (pwdata[ENERGY_W-1:0]),
-      .done     (lut_done),
-      .abort    (lut_abort),
-      .mem_req  (lut_access.req),
-      .mem_write(lut_access.write),
-      .mem_addr (lut_access.addr),
-      .mem_wdata(lut_access.wdata),
-      .mem_ack  (lut_access.ack)
+  btp_ctrl_mem_port #(
+      .ADDR_W      (LUT_MEM_ADDR_W),
+      .DATA_W      (ENERGY_W),
+      .EARLY_LAUNCH(1'b1)
+  ) u_lut_port (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .presetn   (presetn),
+      .start     (start && lut_hit),
+      .write     (pwrite),
+      .start_addr({paddr[LUT_CH_LSB+:CH_IDX_W], paddr[WORD_LSB+:LUT_ADDR_W]}),
+      .wdata     (pwdata[ENERGY_W-1:0]),
+      .allowed   (1'b1),
+      .done      (lut_done),
+      .error     (lut_error),
+      .rdata     (lut_rdata),
+      .mem_req   (lut_access.req),
+      .mem_write (lut_access.write),
+      .mem_addr  (lut_access.addr),
+      .mem_wdata (lut_access.wdata),
+      .mem_ack   (lut_access.ack),
+      .mem_rdata (lut_access.rdata)
   );
 
   always_ff @(posedge clk) begin
@@ -214,10 +222,10 @@ module btp_ctrl_windows
 
   always_comb begin
     done  = lut_done || (test_done && !test_error) || raw_done || spy_done;
-    error = (lut_done && lut_abort) || (raw_done && raw_error) || (spy_done && spy_error);
+    error = (lut_done && lut_error) || (raw_done && raw_error) || (spy_done && spy_error);
     rdata = '0;
-    if (lut_done && !write_q && !lut_abort) begin
-      rdata = APB_DATA_W'(lut_access.rdata);
+    if (lut_done && !write_q && !lut_error) begin
+      rdata = APB_DATA_W'(lut_rdata);
     end else if (test_done && !test_error && !write_q) begin
       rdata = test_rdata;
     end else if (raw_done && !raw_error) begin
