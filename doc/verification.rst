@@ -354,12 +354,149 @@ helper invariants it needs are proved in the same task.
        first strobe after a resync, from any phase.
      - abc pdr
      - Unbounded
+   * - Control
+     - Every APB transfer completes within the limit of its address window
+       (section Bounded response).
+     - abc pdr
+     - Unbounded
+   * - Readout
+     - A frame finds a raw slot ready while a copied event waits (section
+       Bounded response).
+     - smtbmc yices
+     - k-induction, k = 24
+
+Bounded response
+----------------
+
+A handshake that can wait forever is a hang, so the APB slave and the readout
+carry bounded-response properties. Each is a safety property of the form
+"within N cycles", proved unbounded, and each N is the limit that the interface
+specification states. The proof tasks are listed in the following table with
+their assumptions. A wait is counted in cycles after the first access cycle of
+the transfer, as in the specification, and the master of the harness keeps
+``presetn`` high through the transfer, because a transfer cut by ``presetn``
+is lost.
+
+.. list-table:: Bounded-response proofs
+   :header-rows: 1
+   :widths: 14 34 12 40
+
+   * - Task
+     - Property
+     - Bound
+     - Assumptions
+   * - ``control response``
+     - A register or unmapped address completes in its first access cycle
+       (``a_register_response``).
+     - 0 cycles
+     - APB master rules only.
+   * - ``control response``
+     - A calibration LUT access completes (``a_lut_response``).
+     - 16 cycles
+     - The LUT acknowledges a request at most 15 cycles after it rises.
+   * - ``control response``
+     - A raw or spy history read completes (``a_history_response``).
+     - 16 cycles
+     - Each history acknowledges a request at most 14 cycles after it rises.
+   * - ``control response``
+     - A test-memory access completes (``a_test_response``).
+     - 4 cycles
+     - The test memory acknowledges a request at most 2 cycles after it
+       rises.
+   * - ``control response_cut``
+     - A transfer whose setup cycle finds a request left by a transfer that
+       ``presetn`` cut completes (``a_response_after_cut``).
+     - Limit of its window
+     - Every memory acknowledges a request at most 8 cycles after it rises.
+   * - ``control test_memory``
+     - A test-memory access completes, against the real test memory,
+       playback and crossing timer (``a_test_memory_response``).
+     - 4 cycles
+     - The timer inputs and commands are free. The words read by a played
+       beat are free, because they follow the masks.
+   * - ``readout supply``
+     - A frame takes at least one slot whenever an event still held was
+       already copied at the frame before and no resync came since
+       (``a_slot_supply``).
+     - 1 crossing
+     - One frame start per crossing, at phase 8, and every frame with a slot
+       ready takes at least one (at least one lane in filtered or raw-only
+       mode). No re-lock. Accepts in phase 0 with settings in range. The
+       copy is cut and follows the rules that the copy task proves, and the
+       helper invariants of the drain task, proved there under weaker
+       assumptions, are taken as given.
+
+The first three acknowledge times of ``control response`` are the most that
+each window's limit leaves a memory once the port has launched its request.
+They are assumptions of the proof, not properties of the memories, and no
+proof holds the LUT or the histories to them. ``control response_cut`` shows
+that a transfer behind a cut request meets its limit when every memory
+acknowledges within 8 cycles, and fails with 9.
+
+The readout bound follows from three proofs. The copy task bounds the copy at
+14 crossings after the accept when no resync comes, the order task shows that
+slots leave in accept order, and the supply task shows that from the second
+frame after an event is copied every frame takes at least one slot of it or
+of an older event. An event has at most 11 slots in the small build (a header
+slot and ceil(8 x 16 / 14) = 10 data slots), and at most eight events are
+held. An accepted event that no resync drops is therefore sent whole at most
+14 + 1 + 8 x 11 = 103 crossings after its accept, and the derandomizer never
+holds an event forever, the case of a full queue included. This step is
+argued from the three proofs and is not proved as one property. The large
+build's bound is not proved.
 
 The harnesses cut the data paths. The readout proofs leave out the history and
 the samples, the framer proofs the energy values, and the FIR proofs the
-sample windows. The copy bound of 14 crossings assumes that crossing a + 1 is
-recorded. The 48-crossing bound of the large build and eventual delivery of
-every event are checked in simulation only.
+sample windows. In the APB harness the memories return zero data, and Yosys
+removes the RAM contents of the test memory because no property reads them.
+The copy bound of 14 crossings assumes that crossing a + 1 is recorded. The
+48-crossing bound of the large build is checked in simulation only.
+
+The bounds are also written as concurrent SVA in the bound checkers:
+``a_apb_register_in_time``, ``a_apb_ready_in_time`` (16 cycles for every
+transfer) and ``a_test_ready_in_time`` in ``btp_control_checker``, and
+``a_slot_supply`` in ``btp_readout_checker``, which checks takes one crossing
+apart.
+
+Faults that the proofs catch
+----------------------------
+
+Each bounded-response property was shown able to fail. The faults in the
+following table are deliberate test bugs, applied by hand to a copy of the RTL
+and never to the product, with the result of the proof task on that copy.
+
+.. list-table:: Deliberate test bugs for the bounded-response proofs
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Task
+     - Fault
+     - Result
+   * - ``control response``
+     - ``btp_ctrl_windows``: the LUT port launches in the first access cycle
+       (``EARLY_LAUNCH`` 0)
+     - ``a_lut_response`` fails
+   * - ``control response``
+     - ``btp_ctrl_mem_port``: a checked port launches one cycle after its
+       check
+     - ``a_test_response`` and ``a_history_response`` fail
+   * - ``control response``
+     - ``btp_ctrl_apb``: only register writes get a response
+     - ``a_register_response`` fails
+   * - ``control response_cut``
+     - The same ``btp_ctrl_mem_port`` fault
+     - ``a_response_after_cut`` fails
+   * - ``readout supply``
+     - ``btp_readout``: the drain reads only in phase 3
+     - ``a_slot_supply`` fails
+
+``control test_memory`` fails on the RTL itself. In its counterexample a
+test-memory read is admitted while no run is in progress, a test pulse then
+starts a run with a re-locking crossing, and the first played beat reads the
+word of the access. The access waits for the word and completes 5 cycles after
+its first access cycle. With the limit raised to 6 the proof still fails, so
+longer waits exist in the small build as well. The task is in the known-issues
+list.
 
 Runs
 ====

@@ -5,21 +5,31 @@
 module btp_apb_formal
   import btp_pkg::*;
 (
-    input logic                  clk,
-    input logic                  presetn_in,
-    input logic                  rst_n_in,
-    input logic                  start_in,
-    input logic                  pwrite_in,
-    input logic [APB_ADDR_W-1:0] paddr_in,
-    input logic [APB_DATA_W-1:0] pwdata_in,
-    input logic                  lut_ack_in,
-    input logic                  test_ack_in,
-    input logic                  raw_ack_in,
-    input logic                  spy_ack_in,
-    input logic                  raw_frozen_in,
-    input logic                  spy_frozen_in,
-    input logic                  playing_in,
-    input logic                  armed_in
+    input logic                   clk,
+    input logic                   presetn_in,
+    input logic                   rst_n_in,
+    input logic                   start_in,
+    input logic                   pwrite_in,
+    input logic [ APB_ADDR_W-1:0] paddr_in,
+    input logic [ APB_DATA_W-1:0] pwdata_in,
+    input logic                   lut_ack_in,
+    input logic                   test_ack_in,
+    input logic                   raw_ack_in,
+    input logic                   spy_ack_in,
+    input logic                   raw_frozen_in,
+    input logic                   spy_frozen_in,
+    input logic                   playing_in,
+    input logic                   armed_in,
+    input logic                   adc_valid_in,
+    input logic                   adc_strobe_in,
+    input logic                   cmd_bcr_in,
+    input logic                   cmd_l1a_in,
+    input logic                   cmd_test_pulse_in,
+    input logic                   cmd_resync_in,
+    input logic [     XING_W-1:0] orbit_len_in,
+    input logic [TEST_XING_W-1:0] last_xing_in,
+    input logic                   loop_in,
+    input logic [ TEST_WORDS-1:0] enabled_words_in
 );
 
   typedef enum logic [1:0] {
@@ -122,22 +132,134 @@ module btp_apb_formal
   logic raw_ack;
   logic spy_ack;
 
-  assign lut_req           = lut_access.req;
-  assign test_req          = test_access.req;
-  assign raw_req           = raw_access.req;
-  assign spy_req           = spy_access.req;
-  assign lut_ack           = lut_ack_in && lut_req;
+  assign lut_req          = lut_access.req;
+  assign test_req         = test_access.req;
+  assign raw_req          = raw_access.req;
+  assign spy_req          = spy_access.req;
+  assign lut_ack          = lut_ack_in && lut_req;
+  assign raw_ack          = raw_ack_in && raw_req;
+  assign spy_ack          = spy_ack_in && spy_req;
+  assign lut_access.ack   = lut_ack;
+  assign raw_access.ack   = raw_ack;
+  assign spy_access.ack   = spy_ack;
+  assign lut_access.rdata = '0;
+  assign raw_access.rdata = '0;
+  assign spy_access.rdata = '0;
+
+  // ---------------------------------------------------------------------------
+  // Test memory
+  // ---------------------------------------------------------------------------
+  // The test-memory proof runs the real memory against the played reads of
+  // the real timer and playback. The RAM contents drop out, because no
+  // property reads them. Which words a played beat reads depends on the
+  // masks, so it is left free.
+  logic playing;
+  logic armed;
+  logic play_arm;
+  logic play_start;
+  logic play_stop;
+
+`ifdef BTP_FORMAL_TEST_MEMORY
+  btp_play_if play ();
+
+  logic                   next_locked;
+  logic [    PHASE_W-1:0] next_phase;
+  logic                   port_beat_valid;
+  logic                   port_xing_start;
+  logic                   port_played;
+  logic [TEST_XING_W-1:0] port_xing;
+  logic [ TEST_WORDS-1:0] read_words;
+
+  btp_xing_timer u_timer (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .adc_valid            (adc_valid_in),
+      .adc_strobe           (adc_strobe_in),
+      .cmd_bcr              (cmd_bcr_in),
+      .cmd_l1a              (cmd_l1a_in),
+      .cmd_test_pulse       (cmd_test_pulse_in),
+      .cmd_resync           (cmd_resync_in),
+      .orbit_len            (orbit_len_in),
+      .bcr_offset           ('0),
+      .bank                 (1'b0),
+      .played               (play.played),
+      .test_pulse_accepted  (play.test_pulse),
+      .clear_misaligned     (1'b0),
+      .clear_input_error    (1'b0),
+      .clear_cmd_error      (1'b0),
+      .clear_misalign_count (1'b0),
+      .clear_input_err_count(1'b0),
+      .clear_cmd_err_count  (1'b0),
+      .clear_l1a_count      (1'b0),
+      .locked               (),
+      .phase                (),
+      .slot                 (),
+      .relock               (),
+      .swap_boundary        (),
+      .next_locked          (next_locked),
+      .next_phase           (next_phase),
+      .l1a_accepted         (),
+      .resync_accepted      (),
+      .frame_start          (),
+      .frame_slot           (),
+      .frame_xing_num       (),
+      .frame_bank           (),
+      .frame_playback       (),
+      .frame_misaligned     (),
+      .frame_input_error    (),
+      .frame_cmd_error      (),
+      .locked_next          (),
+      .resync_pending_next  (),
+      .misaligned_next      (),
+      .input_error_next     (),
+      .cmd_error_next       (),
+      .xing_num_next        (),
+      .misalign_count_next  (),
+      .input_err_count_next (),
+      .cmd_err_count_next   (),
+      .l1a_count_next       ()
+  );
+
+  assign play.arm        = play_arm;
+  assign play.start      = play_start;
+  assign play.stop       = play_stop;
+  assign play.last_xing  = last_xing_in;
+  assign play.loop       = loop_in;
+
+  // Played reads as in btp_ingress
+  assign port_beat_valid = rst_n && next_locked && (next_phase < PHASE_W'(BEATS));
+  assign port_xing_start = rst_n && next_locked && (next_phase == '0);
+  assign read_words      = (port_beat_valid && port_played) ? enabled_words_in : '0;
+
+  btp_playback u_playback (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .port_xing_start(port_xing_start),
+      .port_played    (port_played),
+      .port_xing      (port_xing),
+      .play           (play)
+  );
+
+  btp_test_memory u_test_memory (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .read_words(read_words),
+      .read_xing (port_xing),
+      .read_beat (next_phase[BEAT_IDX_W-1:0]),
+      .read_data (),
+      .access    (test_access.slave)
+  );
+
+  assign playing  = play.running;
+  assign armed    = play.armed;
+  assign test_ack = test_access.ack;
+`else
+  assign playing           = playing_in;
+  assign armed             = armed_in;
   assign test_ack          = test_ack_in && test_req;
-  assign raw_ack           = raw_ack_in && raw_req;
-  assign spy_ack           = spy_ack_in && spy_req;
-  assign lut_access.ack    = lut_ack;
   assign test_access.ack   = test_ack;
-  assign raw_access.ack    = raw_ack;
-  assign spy_access.ack    = spy_ack;
-  assign lut_access.rdata  = '0;
   assign test_access.rdata = '0;
-  assign raw_access.rdata  = '0;
-  assign spy_access.rdata  = '0;
+`endif
 
   // ---------------------------------------------------------------------------
   // Memory windows
@@ -167,7 +289,7 @@ module btp_apb_formal
       .pwdata     (pwdata),
       .raw_frozen (raw_frozen_in),
       .spy_frozen (spy_frozen_in),
-      .playing    (playing_in),
+      .playing    (playing),
       .hit        (window_hit),
       .fault      (window_fault),
       .start      (window_start),
@@ -218,11 +340,11 @@ module btp_apb_formal
       .trigger_spy          (),
       .unfreeze_raw         (),
       .unfreeze_spy         (),
-      .play_arm             (),
-      .play_start           (),
-      .play_stop            (),
-      .play_running         (playing_in),
-      .play_armed           (armed_in),
+      .play_arm             (play_arm),
+      .play_start           (play_start),
+      .play_stop            (play_stop),
+      .play_running         (playing),
+      .play_armed           (armed),
       .last_xing            ('0),
       .loop                 (1'b0),
       .locked_next          (1'b0),
@@ -350,14 +472,138 @@ module btp_apb_formal
                      && (!spy_target || spy_owned_q);
 
   // ---------------------------------------------------------------------------
+  // Response time
+  // ---------------------------------------------------------------------------
+  // Waited cycles of the transfer, 0 in its first access cycle. The limits
+  // are those of the address map, and an address outside the memories must
+  // complete in its first access cycle.
+  localparam int unsigned WAIT_W = 5;
+  localparam int unsigned REGISTER_WAIT = 0;
+  localparam int unsigned LUT_WAIT = 16;
+  localparam int unsigned TEST_WAIT = 4;
+  localparam int unsigned HISTORY_WAIT = 16;
+
+  logic [WAIT_W-1:0] access_wait_q;
+  logic [WAIT_W-1:0] wait_limit;
+  logic              in_access;
+
+  always_ff @(posedge clk) begin
+    if (state_q != BUS_ACCESS) begin
+      access_wait_q <= '0;
+    end else if (access_wait_q != '1) begin
+      access_wait_q <= access_wait_q + 1'b1;
+    end
+  end
+
+  logic lut_window;
+  logic test_window;
+  logic history_window;
+  logic behind_q;
+
+  assign lut_window     = (paddr[19:18] == 2'b01);
+  assign test_window    = (paddr[19:14] == 6'b10_0000);
+  assign history_window = (paddr[19:17] == 3'b101) || (paddr[19:16] == 4'hC);
+
+  always_comb begin
+    if (lut_window) begin
+      wait_limit = WAIT_W'(LUT_WAIT);
+    end else if (test_window) begin
+      wait_limit = WAIT_W'(TEST_WAIT);
+    end else if (history_window) begin
+      wait_limit = WAIT_W'(HISTORY_WAIT);
+    end else begin
+      wait_limit = WAIT_W'(REGISTER_WAIT);
+    end
+  end
+
+  assign in_access = presetn && (state_q == BUS_ACCESS);
+
+  // A request still high in the setup cycle was left by a transfer that
+  // presetn cut, and the new transfer may have to wait for it.
+  always_ff @(posedge clk) begin
+    if (state_q == BUS_SETUP) begin
+      behind_q <= lut_req || test_req || raw_req || spy_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory acknowledge times
+  // ---------------------------------------------------------------------------
+  // Each memory not run here acknowledges a request at most ACK_MAX cycles
+  // after the request rises, counted while rst_n is high. The figures are
+  // the most the address map leaves each memory once the port has launched.
+  // A transfer behind a request that presetn cut meets its limit only with
+  // acknowledges within 8 cycles, so that proof assumes 8.
+`ifdef BTP_FORMAL_AFTER_CUT
+  `define BTP_LUT_ACK_MAX 8
+  `define BTP_HISTORY_ACK_MAX 8
+`endif
+`ifndef BTP_LUT_ACK_MAX
+  `define BTP_LUT_ACK_MAX 15
+`endif
+`ifndef BTP_HISTORY_ACK_MAX
+  `define BTP_HISTORY_ACK_MAX 14
+`endif
+`ifndef BTP_TEST_ACK_MAX
+  `define BTP_TEST_ACK_MAX 2
+`endif
+  localparam int unsigned LUT_ACK_MAX = `BTP_LUT_ACK_MAX;
+  localparam int unsigned HISTORY_ACK_MAX = `BTP_HISTORY_ACK_MAX;
+  localparam int unsigned TEST_ACK_MAX = `BTP_TEST_ACK_MAX;
+
+  logic [WAIT_W-1:0] lut_age_q;
+  logic [WAIT_W-1:0] test_age_q;
+  logic [WAIT_W-1:0] raw_age_q;
+  logic [WAIT_W-1:0] spy_age_q;
+
+  always_ff @(posedge clk) begin
+    lut_age_q  <= (!rst_n || !lut_req || lut_ack) ? '0 : lut_age_q + 1'b1;
+    test_age_q <= (!rst_n || !test_req || test_ack) ? '0 : test_age_q + 1'b1;
+    raw_age_q  <= (!rst_n || !raw_req || raw_ack) ? '0 : raw_age_q + 1'b1;
+    spy_age_q  <= (!rst_n || !spy_req || spy_ack) ? '0 : spy_age_q + 1'b1;
+  end
+
+`ifdef BTP_FORMAL_RESPONSE
+  always_comb begin
+    if (!first_q && rst_n) begin
+      assume (!lut_req || lut_ack || (lut_age_q < WAIT_W'(LUT_ACK_MAX)));
+      assume (!raw_req || raw_ack || (raw_age_q < WAIT_W'(HISTORY_ACK_MAX)));
+      assume (!spy_req || spy_ack || (spy_age_q < WAIT_W'(HISTORY_ACK_MAX)));
+`ifndef BTP_FORMAL_TEST_MEMORY
+      assume (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));
+`endif
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!first_q) begin
+`ifdef BTP_FORMAL_RESPONSE
+`ifdef BTP_FORMAL_TEST_MEMORY
+      a_test_memory_response :
+      assert (!(in_access && test_window) || pready || (access_wait_q < wait_limit));
+`elsif BTP_FORMAL_AFTER_CUT
+      a_response_after_cut :
+      assert (!(in_access && behind_q) || pready || (access_wait_q < wait_limit));
+`else
+      a_register_response : assert (!(in_access && (wait_limit == '0)) || pready);
+      a_lut_response :
+      assert (!(in_access && lut_window && !behind_q) || pready || (access_wait_q < wait_limit));
+      a_test_response :
+      assert (!(in_access && test_window && !behind_q) || pready || (access_wait_q < wait_limit));
+      a_history_response :
+      assert (!(in_access && history_window && !behind_q) || pready
+              || (access_wait_q < wait_limit));
+`endif
+`else
       a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
       a_ready_in_access : assert (!pready || (psel && penable));
       a_error_with_ready : assert (!pslverr || pready);
       a_completion_owned : assert (!completion || pslverr || memory_owned);
+`endif
     end
   end
 

@@ -14,6 +14,28 @@ from concurrent.futures import ThreadPoolExecutor
 
 FORMAL_DIR = os.path.dirname(os.path.abspath(__file__))
 SBY_FILES = ["btp_readout.sby", "btp_framer.sby", "btp_fir.sby", "btp_control.sby"]
+KNOWN_FAILURES = os.path.join(FORMAL_DIR, "..", "tests", "known_failures.txt")
+
+
+# -----------------------------------------------------------------------------
+# Known failures
+# -----------------------------------------------------------------------------
+# A line "formal UNIT TASK reason" lists a task whose counterexample is a
+# known issue. Only a counterexample is accepted, never an error, a time-out
+# or an undecided proof.
+def load_known_failures(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.split(None, 3)
+            if fields and fields[0] == "formal":
+                if len(fields) < 4:
+                    raise SystemExit("%s: a known formal failure needs unit, task and reason: %s"
+                                     % (path, line.strip()))
+                known[(fields[1], fields[2])] = fields[3].strip()
+    return known
 
 
 # -----------------------------------------------------------------------------
@@ -122,19 +144,32 @@ def main():
         futures = [pool.submit(run_task, build_dir, sby_file, task) for sby_file, task, _ in runs]
         results = [future.result() for future in futures]
 
+    known = load_known_failures(KNOWN_FAILURES)
     failed = 0
+    listed = 0
+    notes = []
     for (_, _, (engine, depth)), (unit, task, verdict, properties, seconds) in zip(runs, results):
-        if verdict != "PASS" or not properties:
+        is_known = (unit, task) in known
+        if is_known and verdict == "FAIL" and properties:
+            listed += 1
+        elif verdict != "PASS" or not properties:
             failed += 1
+        if is_known and verdict == "PASS":
+            notes.append("%s %s is listed as a known failure but was proved" % (unit, task))
         if not properties:
             properties = [("(no property reported)", verdict)]
         for name, status in properties:
             result = status if verdict == "PASS" else "%s (task %s)" % (status, verdict)
-            print("%-8s %-10s %-24s %-13s %-30s %-24s %5.0f s" %
+            if is_known and verdict == "FAIL":
+                result += ", known issue"
+            print("%-8s %-12s %-24s %-21s %-30s %-30s %5.0f s" %
                   (unit, task, name, engine, depth, result, seconds))
 
-    print("FORMAL %s: %d of %d tasks proved" %
-          ("PASSED" if failed == 0 else "FAILED", len(results) - failed, len(results)))
+    for note in notes:
+        print(note)
+    print("FORMAL %s: %d of %d tasks proved, %d known failures" %
+          ("PASSED" if failed == 0 else "FAILED", len(results) - failed - listed, len(results),
+           listed))
     return 1 if failed else 0
 
 

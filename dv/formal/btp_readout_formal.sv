@@ -171,6 +171,21 @@ module btp_readout_formal
   end
 `endif
 
+  // A frame starts in every crossing, and at least one lane of it takes
+  // slots. The timer runs without re-lock, because the lanes are idle for
+  // a few crossings after one.
+`ifdef BTP_FORMAL_SUPPLY
+  localparam logic [PHASE_W-1:0] TAKE_PHASE = PHASE_W'(FRAME_START_PHASE);
+
+  always_comb begin
+    assume (!relock_in);
+    if (rst_n) begin
+      assume (take_in == (phase == TAKE_PHASE));
+      assume (!take_in || (slots.ready_count == '0) || (take_count_in != '0));
+    end
+  end
+`endif
+
   // ---------------------------------------------------------------------------
   // Reference event stream
   // ---------------------------------------------------------------------------
@@ -783,6 +798,47 @@ module btp_readout_formal
   assign lemmas_ok = &lemma;
 
   // ---------------------------------------------------------------------------
+  // Slot supply
+  // ---------------------------------------------------------------------------
+  // The drain lemmas, proved in the drain task under weaker assumptions, are
+  // taken as given here.
+`ifdef BTP_FORMAL_SUPPLY
+  always_comb begin
+    if (rst_n) begin
+      assume (lemmas_ok);
+    end
+  end
+`endif
+
+  // A take finds a slot ready whenever an event still held was already
+  // copied at the take of the crossing before, with no resync since.
+  logic             marked_q;
+  logic [PTR_W-1:0] marked_ptr_q;
+  logic [PTR_W-1:0] marked_held;
+  logic             waited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resync_in) begin
+      marked_q <= 1'b0;
+    end else if (take_in) begin
+      marked_q     <= 1'b1;
+      marked_ptr_q <= copied_ptr;
+    end
+  end
+
+  assign marked_held = marked_ptr_q - free_ptr;
+  assign waited      = marked_q && (marked_held != '0) && (marked_held <= FULL_COUNT);
+
+  // Helper invariants of the supply proof
+  logic [0:0] supply_lemma;
+
+  always_comb begin
+    supply_lemma[0] = !(dut.u_drain.words_busy_q && !dut.u_drain.words_valid_q &&
+                        !(dut.u_drain.pending_valid_q && dut.u_drain.pending_done_q)) ||
+        (dut.u_drain.reading_q && dut.u_drain.read_second_q);
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -805,6 +861,10 @@ module btp_readout_formal
 `ifdef BTP_FORMAL_ORDER
       a_stream_order : assert (stream_ok);
       a_order_lemmas : assert (&order_lemma);
+`endif
+`ifdef BTP_FORMAL_SUPPLY
+      a_slot_supply : assert (!(take_in && waited) || (slots.ready_count != '0));
+      a_supply_lemmas : assert (&supply_lemma);
 `endif
 `ifdef BTP_FORMAL_BOUND
       a_copy_bound :

@@ -52,14 +52,14 @@ module btp_ctrl_mem_port
   logic              setup_launch;
   logic              launch;
 
-  assign refuse       = busy_q && check_q && (!allowed || !rst_n);
-  assign abort        = busy_q && !check_q && !rst_n;
+  assign refuse = busy_q && check_q && (!allowed || !rst_n);
+  assign abort = busy_q && !check_q && !rst_n;
   assign setup_launch = EARLY_LAUNCH && start;
   assign launch       = presetn && rst_n && !req_q
                      && (setup_launch || (busy_q && !owned_q && (allowed || !check_q)));
-  assign done         = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
-  assign error        = refuse || abort;
-  assign rdata        = mem_rdata;
+  assign done = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
+  assign error = refuse || abort;
+  assign rdata = mem_rdata;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin

@@ -140,6 +140,17 @@ module btp_control_checker
   assert property (@(posedge clk) disable iff (!presetn)
     access && (wait_q == WAIT_W'(LUT_ACCESS_MAX - 1)) |-> pready);
 
+  // Every address outside the memory windows completes in its first access
+  // cycle
+  logic memory_window;
+
+  assign memory_window = (paddr[19:18] == 2'b01) || (paddr[19:14] == TEST_REGION)
+                      || (paddr[19:17] == 3'b101) || (paddr[19:16] == 4'hC);
+
+  a_apb_register_in_time :
+  assert property (@(posedge clk) disable iff (!presetn)
+    access && (wait_q == '0) && !memory_window |-> pready);
+
   a_apb_quiet_in_reset :
   assert property (@(posedge clk) !presetn |-> !pready && !pslverr && (prdata == '0));
 

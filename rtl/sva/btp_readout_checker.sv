@@ -304,6 +304,38 @@ module btp_readout_checker
   a_copy_in_time :
   assert property ((copied_held < held) |-> (age_q[copied_ptr[INDEX_W-1:0]] < AGE_W'(COPY_XINGS)));
 
+  // ---------------------------------------------------------------------------
+  // Slot supply
+  // ---------------------------------------------------------------------------
+  // With frames one crossing apart, a take finds a slot ready when an event
+  // still held was already copied at the take before, with no resync since.
+  localparam int unsigned GAP_W = $clog2(PHASES + 1);
+
+  logic             supply_marked_q;
+  logic [PTR_W-1:0] supply_ptr_q;
+  logic [GAP_W-1:0] supply_gap_q;
+  logic [PTR_W-1:0] supply_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resync) begin
+      supply_marked_q <= 1'b0;
+    end else if (take) begin
+      supply_marked_q <= 1'b1;
+      supply_ptr_q    <= copied_ptr;
+    end
+    if (take) begin
+      supply_gap_q <= GAP_W'(1);
+    end else if (supply_gap_q != '1) begin
+      supply_gap_q <= supply_gap_q + 1'b1;
+    end
+  end
+
+  assign supply_held = supply_ptr_q - free_ptr;
+
+  a_slot_supply :
+  assert property (take && supply_marked_q && (supply_gap_q == GAP_W'(PHASES))
+                   && (supply_held != '0) && (supply_held <= FULL_COUNT) |-> (ready_count != '0));
+
 endmodule
 
 bind btp_readout btp_readout_checker u_checker (

@@ -153,8 +153,9 @@ out (see known issues).
 | Synthesis and netlist figures predate playback | `make synth` (both builds), `make test-asap7`, `make netlist-x` and `make netlist-test` ran on the RTL before the test memory, the playback logic and the slice-gated input register were added. The cell counts leave them out, and none of the netlist checks has run on them. |
 | Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
-| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
+| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. The formal task `control test_memory` finds it on the real test memory, playback and timer and is listed as a known failure. |
 | Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
 | CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
-| Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Liveness is not proved. |
+| Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
+| History read behind a cut request can exceed 16 cycles | A history read whose setup cycle finds a request left by a transfer that `presetn` cut waits for that request first. `make formal` proves the limit of the window only for memories that acknowledge within 8 cycles (`control response_cut`). The raw history grants APB reads only in phases 1 to 2 of the small build, so a raw request can take 11 cycles, and a raw read behind a cut raw read can complete about 21 cycles after its first access cycle against the specified 16. This was found by reasoning from the RTL and the proof and has not been reproduced in simulation. |
