@@ -426,6 +426,11 @@ is lost.
        helper invariants of the drain task, proved there under weaker
        assumptions, are taken as given.
 
+The cover task ``readout full`` runs in the environment of ``readout supply``
+and reaches, in 87 cycles, a frame start at which eight copied events are held
+and one was already copied at the frame before. The assumptions of the supply
+proof therefore leave the full queue in.
+
 The first three acknowledge times of ``control response`` are the most that
 each window's limit leaves a memory once the port has launched its request.
 They are assumptions of the proof, not properties of the memories, and no

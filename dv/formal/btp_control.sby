@@ -1,5 +1,5 @@
 # =============================================================================
-# btp_control.sby : APB completions and timer re-lock
+# btp_control.sby : APB completions, response times and timer re-lock
 # =============================================================================
 
 [tasks]

@@ -78,6 +78,8 @@ def describe_engine(sections, task):
     depth = options.get("depth", "20")
     if mode == "bmc":
         return engine, "BMC depth %s" % depth
+    if mode == "cover":
+        return engine, "cover, depth %s" % depth
     if engine.startswith("smtbmc"):
         return engine, "unbounded (k-induction, k=%s)" % depth
     return engine, "unbounded"
@@ -117,7 +119,7 @@ def run_task(build_dir, sby_file, task):
     )
     properties = []
     for row in csv.DictReader(io.StringIO(report.stdout)):
-        if row.get("task_name") == task and row.get("kind") == "ASSERT":
+        if row.get("task_name") == task and row.get("kind") in ("ASSERT", "COVER"):
             properties.append((row["name"].split(".")[-1], row["status"]))
     return unit, task, verdict, properties, seconds
 

@@ -862,7 +862,10 @@ module btp_readout_formal
       a_stream_order : assert (stream_ok);
       a_order_lemmas : assert (&order_lemma);
 `endif
-`ifdef BTP_FORMAL_SUPPLY
+`ifdef BTP_FORMAL_FULL
+      c_full_take :
+      cover (take_in && waited && (alloc_held == FULL_COUNT) && (copied_held == FULL_COUNT));
+`elsif BTP_FORMAL_SUPPLY
       a_slot_supply : assert (!(take_in && waited) || (slots.ready_count != '0));
       a_supply_lemmas : assert (&supply_lemma);
 `endif

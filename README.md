@@ -112,7 +112,7 @@ The figures below were measured with the make target named in each row.
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | RTL line and branch coverage, both builds | 90 % each | lines 97.5 % (large and small), branches 99.0 % (large) and 98.8 % (small), no exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 10 of 10 proof tasks pass, all unbounded: 6 by abc pdr and 4 by k-induction (k = 12, 12, 16 and 36) | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 14 of 15 tasks pass: 13 unbounded proofs, 8 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. `control test_memory` finds a counterexample (see known issues). The run took 5 min 0 s with 2 jobs on a shared machine at a load average of about 20, where the readout order proof alone took 222 s against 134 s at a load average near 5 | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
