@@ -355,8 +355,9 @@ helper invariants it needs are proved in the same task.
      - abc pdr
      - Unbounded
    * - Control
-     - Every APB transfer completes within the limit of its address window
-       (section Bounded response).
+     - APB transfers complete within the limits of their address windows,
+       under the assumptions of section Bounded response, where the one task
+       that fails is described.
      - abc pdr
      - Unbounded
    * - Readout
