@@ -381,3 +381,10 @@ In ``make ci`` the suite runs once, on the coverage builds, and gives both the
 test results and the coverage data. The coverage builds keep the assertions
 and the random initial state, so the checks are those of ``make test``. The
 wall time of every step is written to ``build/ci_times.txt``.
+
+``run_test`` starts each top-level test in a ``fork`` of its own, which
+Verilator compiles into a C++ function of its own, and a new test is added to
+it in the same way. Called directly, every test is inlined into the one
+coroutine of the test sequence, a C++ function of over 100,000 lines that GCC
+takes tens of minutes to compile at ``-O1``. Verilator's ``no_inline_task`` is
+not used because it refuses tasks that use variables of the testbench.

@@ -241,40 +241,43 @@ string test_names[$] = '{
     "raw_load"
 };
 
+// Each test runs in a fork of its own, which Verilator compiles into a C++
+// function of its own. Called directly, every test is inlined into the one
+// coroutine of the test sequence, a function that takes GCC many minutes.
 task automatic run_test(string name);
   case (name)
-    "smoke":       test_smoke();
-    "consecutive": test_consecutive();
-    "flat_top":    test_flat_top();
-    "adjacent":    test_adjacent();
-    "bank_swap":   test_bank_swap();
-    "bcr":         test_bcr();
-    "masks":       test_masks();
-    "small_sat":   test_small_sat();
-    "tmr":         test_tmr();
-    "resets":      test_resets();
-    "errors":      test_errors();
-    "resync":      test_resync();
-    "resync_phases": test_resync_phases();
-    "lanes":       test_lanes();
-    "apb":         test_apb();
-    "random":      test_random();
-    "numpy":       test_numpy();
-    "pulses":      test_pulses();
-    "power":       test_power();
-    "flags":       test_flags();
-    "raw_basic":   test_raw_basic();
-    "raw_freeze":  test_raw_freeze();
-    "raw_masks":   test_raw_masks();
-    "raw_lanes":   test_raw_lanes();
-    "raw_queue":   test_raw_queue();
-    "raw_resync":  test_raw_resync();
-    "raw_resets":  test_raw_resets();
-    "raw_load":    test_raw_load();
-    "playback":    test_playback();
-    "raw_resync_shift": test_raw_resync_shift();
-    "playback_resets": test_playback_resets();
-    "raw_edge":    test_raw_edge();
+    "smoke":       fork test_smoke(); join
+    "consecutive": fork test_consecutive(); join
+    "flat_top":    fork test_flat_top(); join
+    "adjacent":    fork test_adjacent(); join
+    "bank_swap":   fork test_bank_swap(); join
+    "bcr":         fork test_bcr(); join
+    "masks":       fork test_masks(); join
+    "small_sat":   fork test_small_sat(); join
+    "tmr":         fork test_tmr(); join
+    "resets":      fork test_resets(); join
+    "errors":      fork test_errors(); join
+    "resync":      fork test_resync(); join
+    "resync_phases": fork test_resync_phases(); join
+    "lanes":       fork test_lanes(); join
+    "apb":         fork test_apb(); join
+    "random":      fork test_random(); join
+    "numpy":       fork test_numpy(); join
+    "pulses":      fork test_pulses(); join
+    "power":       fork test_power(); join
+    "flags":       fork test_flags(); join
+    "raw_basic":   fork test_raw_basic(); join
+    "raw_freeze":  fork test_raw_freeze(); join
+    "raw_masks":   fork test_raw_masks(); join
+    "raw_lanes":   fork test_raw_lanes(); join
+    "raw_queue":   fork test_raw_queue(); join
+    "raw_resync":  fork test_raw_resync(); join
+    "raw_resets":  fork test_raw_resets(); join
+    "raw_load":    fork test_raw_load(); join
+    "playback":    fork test_playback(); join
+    "raw_resync_shift": fork test_raw_resync_shift(); join
+    "playback_resets": fork test_playback_resets(); join
+    "raw_edge":    fork test_raw_edge(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
