@@ -8,8 +8,8 @@ JOBS           ?= $(shell nproc)
 SEED           ?= 1
 PYTHON         ?= python3
 SIM_CFLAGS     ?= -O1
-VERILATOR_JOBS ?= 4
-SIM_BUILD_JOBS ?= 3
+VERILATOR_JOBS ?= 2
+SIM_BUILD_JOBS ?= $(JOBS)
 COVERAGE       ?= 0
 
 VERILATOR   ?= verilator
@@ -22,14 +22,20 @@ SVA_LIST        := rtl/btp_sva.f
 TB_LIST         := dv/tb/btp_tb.f
 FIR_TB_LIST     := dv/fir_tb/btp_fir_tb.f
 READOUT_TB_LIST := dv/readout_tb/btp_readout_tb.f
-SIM_SOURCES     := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
+SIM_SOURCES     := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 
+# Verilator writes the C++ and its makefile only, with VERILATOR_JOBS threads.
+# The compile runs as a sub-make, so every build takes its slots from the make
+# -j that started it, and a make started without -j gives it JOBS slots. Each
+# C++ file is compiled on its own, because Verilator otherwise joins them into
+# as many units as it has threads.
 # SIM_CFLAGS goes to the run-time code only. The initialisation code, which
 # holds one call per coverage point, stays at -O0 because GCC takes many
 # minutes over it at -O1.
-VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
-                       --x-initial unique --x-assign unique \
-                       -O2 --output-split 20000 -MAKEFLAGS OPT_FAST=$(SIM_CFLAGS)
+VERILATOR_SIM_FLAGS := --main --exe --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
+                       --x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 0
+sim_compile = $(MAKE) --no-print-directory -C $(1) -f $(2).mk \
+              $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS)) OPT_FAST=$(SIM_CFLAGS)
 COVERAGE_FLAGS      := --coverage-line --coverage-user dv/tb/btp_coverage.vlt
 
 # Coverage builds live beside the plain ones, under a cov_ prefix
@@ -103,6 +109,8 @@ $$(BUILD_DIR)/%/$(1)obj/Vbtp_tb: $$(SIM_SOURCES)
 	  -f $$(RTL_LIST_$$*) -f $$(SVA_LIST) -f $$(TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)obj -o Vbtp_tb > $$(BUILD_DIR)/$$*/$(1)build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)build.log; exit 1)
+	+$$(call sim_compile,$$(BUILD_DIR)/$$*/$(1)obj,Vbtp_tb) >> $$(BUILD_DIR)/$$*/$(1)build.log 2>&1 \
+	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)build.log; exit 1)
 
 $$(BUILD_DIR)/%/$(1)fir_obj/Vbtp_fir_tb: $$(SIM_SOURCES)
 	@mkdir -p $$(BUILD_DIR)/$$*
@@ -110,6 +118,8 @@ $$(BUILD_DIR)/%/$(1)fir_obj/Vbtp_fir_tb: $$(SIM_SOURCES)
 	  -f $$(RTL_LIST_$$*) rtl/sva/btp_fir_checker.sv -f $$(FIR_TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)fir_obj -o Vbtp_fir_tb > $$(BUILD_DIR)/$$*/$(1)fir_build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)fir_build.log; exit 1)
+	+$$(call sim_compile,$$(BUILD_DIR)/$$*/$(1)fir_obj,Vbtp_fir_tb) \
+	  >> $$(BUILD_DIR)/$$*/$(1)fir_build.log 2>&1 || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)fir_build.log; exit 1)
 
 $$(BUILD_DIR)/%/$(1)readout_obj/Vbtp_readout_tb: $$(SIM_SOURCES)
 	@mkdir -p $$(BUILD_DIR)/$$*
@@ -117,6 +127,9 @@ $$(BUILD_DIR)/%/$(1)readout_obj/Vbtp_readout_tb: $$(SIM_SOURCES)
 	  -f $$(RTL_LIST_$$*) rtl/sva/btp_readout_checker.sv -f $$(READOUT_TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)readout_obj -o Vbtp_readout_tb \
 	  > $$(BUILD_DIR)/$$*/$(1)readout_build.log 2>&1 \
+	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)readout_build.log; exit 1)
+	+$$(call sim_compile,$$(BUILD_DIR)/$$*/$(1)readout_obj,Vbtp_readout_tb) \
+	  >> $$(BUILD_DIR)/$$*/$(1)readout_build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)readout_build.log; exit 1)
 endef
 
@@ -141,9 +154,10 @@ SIM_BINARIES = $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/$(SIM_PREFIX)obj/Vbtp_tb 
 binaries: $(SIM_BINARIES)
 
 # With COVERAGE=1 the suite runs on the coverage builds and keeps one data
-# file per test. The binaries are built side by side first.
-test: vectors
-	@$(MAKE) --no-print-directory -j $(SIM_BUILD_JOBS) binaries
+# file per test. The binaries and vectors are made side by side first, the
+# large top-level testbench first because its build is the longest.
+test:
+	@$(MAKE) --no-print-directory -j $(SIM_BUILD_JOBS) binaries vectors
 	$(PYTHON) dv/scripts/btp_run_tests.py --builds $(BUILDS) --build-dir $(BUILD_DIR) \
 	  --seed $(SEED) --jobs $(JOBS) $(if $(SIM_PREFIX),--coverage)
 
@@ -201,6 +215,8 @@ $(BUILD_DIR)/asap7/%/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.s
 	  -Idv/tests/cases -f $(RTL_LIST_$*) -f $(SVA_LIST) -f $(MACRO_LIST) -f $(TB_LIST) \
 	  -v $(ASAP7_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v -v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
 	  --Mdir $(BUILD_DIR)/asap7/$*/obj -o Vbtp_tb > $(BUILD_DIR)/asap7/$*/build.log 2>&1 \
+	  || (tail -n 40 $(BUILD_DIR)/asap7/$*/build.log; exit 1)
+	+$(call sim_compile,$(BUILD_DIR)/asap7/$*/obj,Vbtp_tb) >> $(BUILD_DIR)/asap7/$*/build.log 2>&1 \
 	  || (tail -n 40 $(BUILD_DIR)/asap7/$*/build.log; exit 1)
 
 test-asap7: $(foreach b,$(BUILDS),$(BUILD_DIR)/asap7/$(b)/obj/Vbtp_tb) $(addprefix vectors-,$(BUILDS))
