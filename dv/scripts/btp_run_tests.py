@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 KNOWN_FAILURES = "dv/tests/known_failures.txt"
 WALL_LIMIT_S = 900
@@ -17,6 +18,10 @@ UNIT_TESTS = {
     "fir_unit": "fir_obj/Vbtp_fir_tb",
     "readout_unit": "readout_obj/Vbtp_readout_tb",
 }
+
+# Longest runs, longest first. They start before the rest, large build first,
+# so that none of them is left to run alone at the end of the step.
+LONG_TESTS = ["raw_load", "power", "pulses", "numpy", "random"]
 
 
 def load_known_failures(path):
@@ -47,8 +52,15 @@ def list_tests(binary):
     return names
 
 
+def start_rank(job):
+    build, name = job[0], job[1]
+    rank = LONG_TESTS.index(name) if name in LONG_TESTS else len(LONG_TESTS)
+    return rank, build != "large"
+
+
 def run_one(job):
     build, name, command, log_path, pass_pattern = job
+    start = time.monotonic()
     try:
         result = subprocess.run(command, capture_output=True, text=True,
                                 timeout=WALL_LIMIT_S, check=False)
@@ -63,7 +75,7 @@ def run_one(job):
         handle.write(" ".join(command) + "\n")
         handle.write(output)
     passed = code == 0 and re.search(pass_pattern, output, re.MULTILINE) is not None
-    return build, name, passed, output
+    return build, name, passed, output, time.monotonic() - start
 
 
 def main():
@@ -117,14 +129,18 @@ def main():
                          rf"^TEST PASSED {name}\b"))
 
     # Run
+    order = {(job[0], job[1]): index for index, job in enumerate(jobs)}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for build, name, passed, output in pool.map(run_one, jobs):
+        futures = [pool.submit(run_one, job) for job in sorted(jobs, key=start_rank)]
+        for future in concurrent.futures.as_completed(futures):
+            build, name, passed, output, seconds = future.result()
             results.append((build, name, passed, output))
             state = "PASS" if passed else "FAIL"
             if not passed and (build, name) in known:
                 state = "KNOWN"
-            print(f"{state:5} {build:5} {name}", flush=True)
+            print(f"{state:5} {build:5} {name:16} {seconds:6.0f} s", flush=True)
+    results.sort(key=lambda result: order[(result[0], result[1])])
 
     # Test list of the coverage run, which the coverage report checks
     if args.coverage:
