@@ -21,7 +21,7 @@ UNIT_TESTS = {
 
 # Longest runs, longest first. They start before the rest, large build first,
 # so that none of them is left to run alone at the end of the step.
-LONG_TESTS = ["raw_load", "power", "pulses", "numpy", "random"]
+LONG_TESTS = ["raw_load", "random", "raw_freeze", "playback", "pulses", "playback_resets"]
 
 
 def load_known_failures(path):
