@@ -14,6 +14,7 @@ import subprocess
 import sys
 import tempfile
 import threading
+import time
 
 UNIT_FILES = {
     "ingress": "rtl/ingress/*.sv",
@@ -201,9 +202,18 @@ class Runner:
         self.build_dir = args.build_dir
         self.seed = args.seed
         self.large_builds = threading.Semaphore(args.large_builds)
+        # Compile slots of one build. Most of a mutant build is Verilator
+        # itself, on one core, and most of its compile hits the cache, so the
+        # jobs together get about twice the cores. The large top-level builds
+        # run few at a time and share all cores.
+        cores = len(os.sched_getaffinity(0))
+        self.build_slots = max(2, min(cores, 2 * cores // max(1, args.jobs)))
+        self.large_slots = max(self.build_slots, cores // max(1, args.large_builds))
         self.locks = {}
         self.locks_guard = threading.Lock()
         self.results = {}
+        self.spent = {}
+        self.spent_guard = threading.Lock()
         self.env = dict(os.environ)
         if shutil.which("ccache"):
             self.env["OBJCACHE"] = "ccache"
@@ -212,6 +222,12 @@ class Runner:
             self.env["CCACHE_NOHASHDIR"] = "1"
         else:
             print("ccache not found: every build compiles from scratch", flush=True)
+
+    def account(self, kind, start, log):
+        seconds = time.monotonic() - start
+        log.append(f"{kind}: {seconds:.0f} s\n")
+        with self.spent_guard:
+            self.spent[kind] = self.spent.get(kind, 0.0) + seconds
 
     def once(self, key, function):
         """Runs function once per key, other threads wait for its result."""
@@ -225,11 +241,13 @@ class Runner:
     def build(self, work, build, binary, rtl_list, log):
         """Path of the built binary, or None after a build error or time-out."""
         target = os.path.join(work, build, binary)
-        command = ["make", "-s", f"BUILD_DIR={work}", f"RTL_LIST_{build}={rtl_list}",
-                   "SIM_CFLAGS=-O0", target]
         large_top = build == "large" and binary == TOP_BINARY
+        slots = self.large_slots if large_top else self.build_slots
+        command = ["make", "-s", f"BUILD_DIR={work}", f"RTL_LIST_{build}={rtl_list}",
+                   "SIM_CFLAGS=-O0", f"JOBS={slots}", target]
         if large_top:
             self.large_builds.acquire()
+        start = time.monotonic()
         try:
             result = subprocess.run(command, capture_output=True, text=True, check=False,
                                     env=self.env, timeout=BUILD_TIMEOUT_S)
@@ -241,6 +259,7 @@ class Runner:
         finally:
             if large_top:
                 self.large_builds.release()
+            self.account(f"build {build} {binary}", start, log)
         return target if ok else None
 
     def vectors(self, build):
@@ -260,12 +279,15 @@ class Runner:
                    "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
         if binary.endswith(TOP_BINARY):
             command.insert(1, f"+test={test}")
+        start = time.monotonic()
         try:
             result = subprocess.run(command, capture_output=True, text=True, check=False,
                                     timeout=TEST_TIMEOUT_S)
         except subprocess.TimeoutExpired:
             log.append(f"{build} {test}: wall-clock limit of {TEST_TIMEOUT_S} s reached\n")
             return "time-out"
+        finally:
+            self.account(f"test {build}", start, log)
         output = result.stdout + result.stderr
         log.append(f"{build} {test}: exit {result.returncode}\n{output}")
         if result.returncode == 0 and re.search(rf"^TEST PASSED {test}\b", output, re.MULTILINE):
@@ -310,12 +332,15 @@ class Runner:
                              .replace("{gate_list}", lists[build]))
             command = ["eqy", "-f", "-d", os.path.join(work, f"eqy_{build}"), config]
             env = dict(self.env, TMPDIR="/tmp")
+            start = time.monotonic()
             try:
                 result = subprocess.run(command, capture_output=True, text=True, check=False,
                                         env=env, timeout=BUILD_TIMEOUT_S)
             except (OSError, subprocess.TimeoutExpired) as error:
                 log.append(f"eqy {build}: {error}\n")
                 return False
+            finally:
+                self.account(f"eqy {build}", start, log)
             log.append(f"eqy {build}: exit {result.returncode}\n{result.stdout}{result.stderr}")
             if result.returncode != 0 or "DONE (PASS" not in result.stdout:
                 return False
@@ -390,13 +415,13 @@ def run(args):
     runner = Runner(args)
     survivors, problems, killed, proved = [], [], 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Unmutated builds first, so that every mutant build finds its unchanged
-        # objects in the compiler cache. The large one holds the large-build
-        # slot, so large mutant builds start after it.
-        warm = [pool.submit(runner.reference_binary, "small", binary)
-                for binary in (TOP_BINARY, *BINARIES.values())]
-        pool.submit(runner.reference_binary, "large", TOP_BINARY)
-        concurrent.futures.wait(warm)
+        # Unmutated small builds start first, because nearly every kill is
+        # checked against them. The mutants do not wait for them: a one-line
+        # fault changes most of the generated C++, so the compiler cache finds
+        # little to reuse. The large reference is built only when a large test
+        # kills a mutant.
+        for binary in (TOP_BINARY, *BINARIES.values()):
+            pool.submit(runner.reference_binary, "small", binary)
         futures = [pool.submit(runner.judge, row) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log = future.result()
@@ -425,6 +450,8 @@ def run(args):
         print(f"survivor {row['id']} has no test, proof or listing")
     for row, outcome in problems:
         print(f"mutant {row['id']} could not be judged: {outcome}")
+    for kind, seconds in sorted(runner.spent.items()):
+        print(f"time in {kind}: {seconds:.0f} s, summed over the jobs")
     print(f"mutants: {killed} killed, {proved} proved equivalent, {len(survivors)} survived "
           f"({len(waived)} waived, {len(listed)} listed as known issues), "
           f"{len(problems)} not judged, of {len(selected)} selected")
