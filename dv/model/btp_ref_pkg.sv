@@ -501,6 +501,18 @@ package btp_ref_pkg;
     btp_ref_xing current_xing;
     btp_raw_timeline st_playback;
     btp_raw_timeline st_armed;
+    longint unsigned pulse_cycle;
+    bit pulse_run;
+    longint unsigned relock_t0;
+    longint unsigned run_first_t0;
+    bit tm_early;
+    longint unsigned tm_first;
+    reg_decode_t tm_target;
+    logic [31:0] tm_old;
+    bit tm_old_known;
+    logic [31:0] tm_new;
+    bit unsure_beat;
+    int unsigned unsure_k;
     longint unsigned runs_started;
     longint unsigned played_xings;
 
@@ -564,6 +576,14 @@ package btp_ref_pkg;
       end
       st_playback = new(0);
       st_armed = new(0);
+      pulse_cycle = 0;
+      pulse_run = 0;
+      relock_t0 = 0;
+      run_first_t0 = 0;
+      tm_early = 0;
+      tm_first = 0;
+      unsure_beat = 0;
+      unsure_k = 0;
       runs_started = 0;
       played_xings = 0;
       play_state = PLAY_IDLE;
@@ -756,13 +776,47 @@ package btp_ref_pkg;
         return;
       end
 
+      if (apb_open && apb_open_write && cycle == apb_setup_cycle + 1) test_write_admit(cycle);
       step_timer(cycle, in, orbit_before, offset_before);
+      unsure_beat = 0;
       beat_in = played_beat(cycle, in);
       foreach (xings[i]) step_xing(cycle, xings[i], beat_in);
       retire_xings(cycle);
       prune(cycle);
       raw_facts.mask = mask;
-      if (RAW_PATH_BUILT) raw.step(cycle, beat_in, raw_facts);
+      if (RAW_PATH_BUILT) begin
+        raw.step(cycle, beat_in, raw_facts);
+        if (unsure_beat) raw.unsure_beat(unsure_k);
+      end
+    endfunction
+
+    // A test-memory write admitted in its first access cycle completes before
+    // the first played beat is read, so it is applied here rather than when
+    // pready rises.
+    local function void test_write_admit(longint unsigned cycle);
+      reg_decode_t d;
+      longint value;
+      d = decode_address(apb_open_addr);
+      if (d.kind != REG_TEST_MEM || !st_playback.steady(cycle, cycle, value) || value != 0)
+        return;
+      tm_early = 1;
+      tm_first = cycle;
+      tm_target = d;
+      tm_old = test_mem[d.index][d.bank][d.tap];
+      tm_old_known = test_known[d.index][d.bank][d.tap];
+      tm_new = apb_open_wdata;
+      test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
+      test_known[d.index][d.bank][d.tap] = 1;
+    endfunction
+
+    // A write admitted in the cycle after the pulse of a run that starts with
+    // the re-locking crossing may meet the read of the first played beat, and
+    // that beat is played with the old or the new word.
+    local function bit test_write_meets(longint unsigned cycle);
+      if (!pulse_run || current_xing.t0 != relock_t0 || current_xing.t0 != run_first_t0) return 0;
+      if (cycle != current_xing.t0 || tm_first != pulse_cycle + 1) return 0;
+      if (tm_target.index != current_xing.test_xing || tm_target.bank != 0) return 0;
+      return !tm_old_known || tm_old !== tm_new;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -790,6 +844,12 @@ package btp_ref_pkg;
                  ));
         out.adc_data[32*w+:32] = test_mem[current_xing.test_xing][k][w];
       end
+      if (test_write_meets(cycle)) begin
+        unsure_beat = 1;
+        unsure_k = k;
+        if (trace)
+          $display("MODEL TRACE: cycle %0d: first played beat meets a test-memory write", cycle);
+      end
       return out;
     endfunction
 
@@ -814,6 +874,7 @@ package btp_ref_pkg;
     local function void play_crossing(longint unsigned t0, btp_ref_xing x);
       if (play_state != PLAY_RUNNING) return;
       x.played = 1;
+      if (run_index == 0) run_first_t0 = t0;
       x.test_xing = run_loop ? run_index % run_length : run_index;
       run_index++;
       played_xings++;
@@ -824,6 +885,7 @@ package btp_ref_pkg;
 
     // Start request of a START write (after = c + 2) or a test pulse (after = T(t) + 1)
     local function void play_request(longint unsigned after, longint unsigned status_from);
+      pulse_run = 0;
       play_state = PLAY_STARTING;
       play_start_after = after;
       play_stopping = 0;
@@ -871,6 +933,8 @@ package btp_ref_pkg;
       if (play_state == PLAY_STARTING && !play_stopping && play_start_after <= cycle + PHASES)
         return;
       play_request(cycle + 1, cycle + PULSE_STATUS_LEAD);
+      pulse_run = 1;
+      pulse_cycle = cycle;
     endfunction
 
     function bit playback_running();
@@ -1042,6 +1106,7 @@ package btp_ref_pkg;
     // Frames starting up to three cycles after the re-lock are already in the
     // framer and are sent whole, and every later frame of the old timing is dropped.
     local function void do_relock(longint unsigned cycle);
+      relock_t0 = cycle;
       xings = xings.find(x) with (x.frame_cycle() <= cycle + RELOCK_KEEP);
       foreach (used[c]) begin
         used[c]   = 0;
@@ -1718,6 +1783,10 @@ package btp_ref_pkg;
         REG_TEST_MEM: begin
           logic [31:0] old_value;
           old_value = test_mem[d.index][d.bank][d.tap];
+          if (tm_early && tm_first == first && tm_target.index == d.index && tm_target.bank == d.bank &&
+              tm_target.tap == d.tap)
+            old_value = tm_old;
+          tm_early = 0;
           test_mem[d.index][d.bank][d.tap] = w;
           if (!error_known && old_value !== w) test_known[d.index][d.bank][d.tap] = 0;
           else if (error_known) test_known[d.index][d.bank][d.tap] = 1;
