@@ -204,6 +204,7 @@ endfunction
 `include "btp_test_playback.svh"
 `include "btp_test_raw_resync_shift.svh"
 `include "btp_test_playback_resets.svh"
+`include "btp_test_playback_edges.svh"
 `include "btp_test_raw_edge.svh"
 
 string test_names[$] = '{
@@ -237,6 +238,7 @@ string test_names[$] = '{
     "playback",
     "raw_resync_shift",
     "playback_resets",
+    "playback_edges",
     "raw_edge",
     "raw_load"
 };
@@ -274,6 +276,7 @@ task automatic run_test(string name);
     "playback":    test_playback();
     "raw_resync_shift": test_raw_resync_shift();
     "playback_resets": test_playback_resets();
+    "playback_edges": test_playback_edges();
     "raw_edge":    test_raw_edge();
     default:       $fatal(1, "unknown test %s", name);
   endcase
