@@ -156,6 +156,27 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_playback_test_pulse``, ``cov_playback_software``,
        ``cov_playback_stop``, ``cov_playback_apb_error``
      -
+   * - Playback: STOP from before a test pulse to the first played crossing,
+       with the status read around the run
+     - ``playback_edges``
+     - ``cov_playback_stop_at_pulse``, ``cov_playback_stop_after_pulse``
+     - 18
+   * - Playback: ``PLAYBACK_CFG`` written two cycles before and after a START,
+       and from ``T(t) - 2`` to ``T(t) + 2`` for a test pulse
+     - ``playback_edges``
+     - ``cov_playback_cfg_near_start``, ``cov_playback_cfg_near_pulse``
+     - 20
+   * - Playback: ``PLAYBACK_CMD`` written while ``rst_n`` is low, and in the
+       first cycle after
+     - ``playback_edges``
+     - ``cov_playback_command_in_reset``
+     - 21
+   * - Test memory: reads and writes from ``T(t) - 2`` to ``T(t) + 3`` of a
+       test pulse whose run starts with a re-locking crossing 1, 2, 5 and 10
+       cycles later, and a write that meets the first played beat
+     - ``playback_edges``
+     - ``cov_test_access_relock_pulse``, ``cov_test_write_relock_pulse``
+     - 23
 
 Cover points
 ============
@@ -224,6 +245,27 @@ are listed in the following table.
    * - ``cov_playback_apb_error``
      - An APB transfer completes with PSLVERR while the headers show
        ``PLAYBACK``
+   * - ``cov_playback_stop_at_pulse``
+     - A STOP is written in the cycle of a test pulse that finds ARM written
+   * - ``cov_playback_stop_after_pulse``
+     - A STOP is written 1 to 9 cycles after such a test pulse
+   * - ``cov_playback_cfg_near_start``
+     - ``PLAYBACK_CFG`` is written with its access cycle 1 or 2 cycles from that
+       of a START write
+   * - ``cov_playback_cfg_near_pulse``
+     - ``PLAYBACK_CFG`` is written with its access cycle up to 2 cycles from
+       such a test pulse, or in its cycle
+   * - ``cov_playback_command_in_reset``
+     - A ``PLAYBACK_CMD`` write completes while ``rst_n`` is low
+   * - ``cov_test_access_relock_pulse``
+     - A test-memory access has its first access cycle in the cycle after such
+       a test pulse, and the timer re-locks within 10 cycles of the pulse
+   * - ``cov_test_write_relock_pulse``
+     - The same, for a write
+
+The playback cover points follow ``PLAYBACK_ARMED`` from the writes and the
+pulses alone, so a pulse during a run, which the specification refuses, is
+also taken as finding playback armed.
 
 Note that "events in the derandomizer" counts an event from its accept until
 its last slot is sent, as the specification does. An event that is waiting to

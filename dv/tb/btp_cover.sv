@@ -36,7 +36,10 @@ module btp_cover
   localparam logic [19:0] ADDR_READOUT_CFG = 20'h000C0;
   localparam logic [19:0] ADDR_FREEZE_CFG = 20'h000C4;
   localparam logic [19:0] ADDR_FREEZE_CMD = 20'h000C8;
+  localparam logic [19:0] ADDR_PLAYBACK_CFG = 20'h000E0;
   localparam logic [19:0] ADDR_PLAYBACK_CMD = 20'h000E4;
+  localparam logic [19:0] ADDR_TEST_MEM = 20'h80000;
+  localparam logic [19:0] ADDR_TEST_END = 20'hA0000;
 
   localparam int unsigned XING_MAX = (1 << XING_W) - 1;
   localparam int unsigned RECENT_FRAME_CYCLES = 2 * PHASES;
@@ -397,6 +400,64 @@ module btp_cover
   // ---------------------------------------------------------------------------
   logic mode_write;
   logic raw_trigger;
+  // ---------------------------------------------------------------------------
+  // Playback requests that meet
+  // ---------------------------------------------------------------------------
+  // Ages count the cycles since the request, from 1 in the cycle after it, and
+  // are 0 when there was none. ARMED is followed from the writes and pulses
+  // only, without the refusal of a pulse during a run.
+  localparam int unsigned AGE_MAX = 2 * PHASES;
+
+  logic        armed_q;
+  int unsigned pulse_age_q;
+  int unsigned start_age_q;
+  int unsigned cfg_age_q;
+  logic        setup_q;
+  logic        pulse_armed;
+  logic        cfg_write;
+  logic        command_in_reset;
+  logic        test_first;
+  logic        test_first_after_pulse;
+  logic        test_access_after_pulse_q;
+  logic        test_write_after_pulse_q;
+
+  assign pulse_armed = test_pulse_ok && armed_q;
+  assign cfg_write = apb_write && paddr == ADDR_PLAYBACK_CFG;
+  assign command_in_reset = apb_done && pwrite && paddr == ADDR_PLAYBACK_CMD && !rst_n;
+  assign test_first = psel && penable && setup_q && paddr >= ADDR_TEST_MEM &&
+      paddr < ADDR_TEST_END;
+  assign test_first_after_pulse = test_first && pulse_age_q == 1;
+
+  function automatic int unsigned next_age(int unsigned age);
+    return (age == 0 || age >= AGE_MAX) ? age : age + 1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    setup_q <= apb_setup;
+    if (!rst_n) begin
+      armed_q                   <= 1'b0;
+      pulse_age_q               <= 0;
+      start_age_q               <= 0;
+      cfg_age_q                 <= 0;
+      test_access_after_pulse_q <= 1'b0;
+      test_write_after_pulse_q  <= 1'b0;
+    end else begin
+      if (apb_write && paddr == ADDR_PLAYBACK_CMD && pwdata[2]) armed_q <= 1'b0;
+      else if (apb_write && paddr == ADDR_PLAYBACK_CMD && pwdata[0]) armed_q <= 1'b1;
+      else if (pulse_armed) armed_q <= 1'b0;
+      pulse_age_q <= pulse_armed ? 1 : next_age(pulse_age_q);
+      start_age_q <= playback_start_write ? 1 : next_age(start_age_q);
+      cfg_age_q   <= cfg_write ? 1 : next_age(cfg_age_q);
+      if (pulse_armed) begin
+        test_access_after_pulse_q <= 1'b0;
+        test_write_after_pulse_q  <= 1'b0;
+      end else if (test_first_after_pulse) begin
+        test_access_after_pulse_q <= 1'b1;
+        test_write_after_pulse_q  <= pwrite;
+      end
+    end
+  end
+
   logic raw_unfreeze;
 
   assign mode_write = apb_write && paddr == ADDR_LANE_MODE &&
@@ -460,5 +521,31 @@ module btp_cover
 
   cov_playback_apb_error :
   cover property (@(posedge clk) rst_n && apb_done && pslverr && playing_q);
+
+  cov_playback_stop_at_pulse :
+  cover property (@(posedge clk) playback_stop_write && pulse_armed);
+
+  cov_playback_stop_after_pulse :
+  cover property (@(posedge clk) playback_stop_write && pulse_age_q != 0 &&
+                  pulse_age_q <= PHASES - 2);
+
+  cov_playback_cfg_near_start :
+  cover property (@(posedge clk) (cfg_write && start_age_q != 0 && start_age_q <= 2) ||
+                  (playback_start_write && cfg_age_q != 0 && cfg_age_q <= 2));
+
+  cov_playback_cfg_near_pulse :
+  cover property (@(posedge clk) (cfg_write && pulse_age_q != 0 && pulse_age_q <= 2) ||
+                  (pulse_armed && (cfg_write || (cfg_age_q != 0 && cfg_age_q <= 2))));
+
+  cov_playback_command_in_reset :
+  cover property (@(posedge clk) command_in_reset);
+
+  cov_test_access_relock_pulse :
+  cover property (@(posedge clk) timer_relock && pulse_age_q != 0 && pulse_age_q < PHASES &&
+                  (test_access_after_pulse_q || test_first_after_pulse));
+
+  cov_test_write_relock_pulse :
+  cover property (@(posedge clk) timer_relock && pulse_age_q != 0 && pulse_age_q < PHASES &&
+                  (test_write_after_pulse_q || (test_first_after_pulse && pwrite)));
 
 endmodule
