@@ -204,6 +204,7 @@ endfunction
 `include "btp_test_playback.svh"
 `include "btp_test_raw_resync_shift.svh"
 `include "btp_test_playback_resets.svh"
+`include "btp_test_playback_edges.svh"
 `include "btp_test_raw_edge.svh"
 
 string test_names[$] = '{
@@ -237,6 +238,7 @@ string test_names[$] = '{
     "playback",
     "raw_resync_shift",
     "playback_resets",
+    "playback_edges",
     "raw_edge",
     "raw_load"
 };
@@ -277,6 +279,7 @@ task automatic run_test(string name);
     "playback":    fork test_playback(); join
     "raw_resync_shift": fork test_raw_resync_shift(); join
     "playback_resets": fork test_playback_resets(); join
+    "playback_edges": fork test_playback_edges(); join
     "raw_edge":    fork test_raw_edge(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
