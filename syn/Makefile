@@ -23,17 +23,19 @@ LIB_DIR     = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 MACRO_LIBS  = $(LIB_DIR)/fakeram_512x8.lib $(LIB_DIR)/fakeram7_128x64.lib \
               $(LIB_DIR)/fakeram7_256x32.lib \
               $(LIB_DIR)/fakeram7_2048x39.lib
-corner_libs = $(foreach group,AO_RVT_$(1)_nldm_211120 INVBUF_RVT_$(1)_nldm_220122 \
-                OA_RVT_$(1)_nldm_211120 SEQ_RVT_$(1)_nldm_220123 SIMPLE_RVT_$(1)_nldm_211120, \
-                $(wildcard $(LIB_DIR)/asap7sc7p5t_$(group).lib*)) $(MACRO_LIBS)
+CELL_GROUPS = AO_RVT_%_nldm_211120 INVBUF_RVT_%_nldm_220122 OA_RVT_%_nldm_211120 \
+              SEQ_RVT_%_nldm_220123 SIMPLE_RVT_%_nldm_211120
+corner_libs = $(foreach group,$(subst %,$(1),$(CELL_GROUPS)), \
+                $(wildcard $(LIB_DIR)/asap7sc7p5t_$(group).lib*)) $(wildcard $(MACRO_LIBS))
+LIB_COUNT   = $(words $(CELL_GROUPS) $(MACRO_LIBS))
 SLOW_LIBS   = $(call corner_libs,SS)
 FAST_LIBS   = $(call corner_libs,FF)
 NETLIST     = $(WORK)/results/asap7/btp_$(BTP_BUILD)/base/1_2_yosys.v
 
 # Setup and hold at the slow corner, hold at the fast corner
 timing:
-	@test $(words $(SLOW_LIBS)) -eq 8 || (echo "slow-corner Liberty files missing"; exit 1)
-	@test $(words $(FAST_LIBS)) -eq 8 || (echo "fast-corner Liberty files missing"; exit 1)
+	@test $(words $(SLOW_LIBS)) -eq $(LIB_COUNT) || (echo "slow-corner Liberty files missing"; exit 1)
+	@test $(words $(FAST_LIBS)) -eq $(LIB_COUNT) || (echo "fast-corner Liberty files missing"; exit 1)
 	BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
 	  BTP_REPORT=$(WORK)/timing.rpt sta -no_init -exit btp_timing.tcl > $(WORK)/sta.log
 	BTP_LIBS="$(FAST_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
