@@ -257,6 +257,8 @@ NETLIST_X_DIR    = $(BUILD_DIR)/netlist_x/$(NETLIST_X_BUILD)
 NETLIST_X      = $(BUILD_DIR)/syn/$(NETLIST_X_BUILD)/results/asap7/btp_$(NETLIST_X_BUILD)/base/1_2_yosys.v
 CELL_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Macro models without their backdoor package, which Icarus cannot compile
+ICARUS_MACROS  = $(filter-out %_pkg.sv,$(shell cat $(MACRO_LIST)))
 
 $(NETLIST_X):
 	$(MAKE) -C syn synth BTP_BUILD=$(NETLIST_X_BUILD)
@@ -265,7 +267,7 @@ netlist-x: $(NETLIST_X)
 	@mkdir -p $(NETLIST_X_DIR)
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || (echo "ASAP7 cell models not found"; exit 1)
 	iverilog -g2012 -s btp_netlist_x_tb $(if $(filter small,$(NETLIST_X_BUILD)),-DBTP_SMALL) \
-	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) syn/netlist/btp_fakeram_models.v $(NETLIST_X) \
+	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
 	  syn/netlist/btp_netlist_x_tb.sv > $(NETLIST_X_DIR)/compile.log 2>&1 \
 	  || (tail -n 20 $(NETLIST_X_DIR)/compile.log; exit 1)
 	vvp -n $(NETLIST_X_DIR)/sim.vvp > $(NETLIST_X_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_X_DIR)/sim.log; exit 1)

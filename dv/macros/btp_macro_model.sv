@@ -29,6 +29,14 @@ module btp_macro_model #(
     end else begin
       rd_out <= 'x;
     end
+
+    // A write with an unknown enable or address, as in a netlist started from
+    // X, may land anywhere, so the whole array becomes unknown.
+    if (ce_in !== 1'b0 && we_in !== 1'b0 && ^{ce_in, we_in, addr_in} === 1'bx) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        mem[word] <= 'x;
+      end
+    end
   end
 
   // The Liberty charges power on every clock edge, so the wrapper must gate the
@@ -39,7 +47,9 @@ module btp_macro_model #(
     end
   end
 
-  // Backdoor load, keyed by the path of the macro instance above this model
+  // Backdoor load, keyed by the path of the macro instance above this model.
+  // Icarus has no associative arrays, so its builds go without it.
+`ifndef __ICARUS__
   string key;
 
   initial key = btp_macro_pkg::path_key(btp_macro_pkg::parent_path($sformatf("%m")));
@@ -55,5 +65,6 @@ module btp_macro_model #(
       end
     end
   end
+`endif
 
 endmodule
