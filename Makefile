@@ -284,6 +284,9 @@ NETLIST_BUILD ?= large
 NETLIST       = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/results/asap7/btp_$(NETLIST_BUILD)/base/1_2_yosys.v
 NETLIST_DIR   = $(BUILD_DIR)/netlist/$(NETLIST_BUILD)
 NETLIST_JOBS ?= 3
+# Memory limit of each build process, so that a build too large for the
+# machine stops alone instead of waking the out-of-memory killer
+NETLIST_MEMORY_GB ?= 12
 NETLIST_CELLS = dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/dff.v $(ASAP7_CELLS)/empty.v \
                 $(addprefix -v ,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
 NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -295,10 +298,13 @@ NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-s
 $(NETLIST_DIR)/obj/Vbtp_tb: $(NETLIST) $(shell find dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
 	@mkdir -p $(NETLIST_DIR)
-	$(VERILATOR) $(NETLIST_FLAGS) --top-module btp_tb -Idv/tests/cases dv/netlist/btp_netlist.vlt \
+	ulimit -v $$(( $(NETLIST_MEMORY_GB) * 1024 * 1024 )); \
+	/usr/bin/time -v -o $(NETLIST_DIR)/build_time.log \
+	  $(VERILATOR) $(NETLIST_FLAGS) --top-module btp_tb -Idv/tests/cases dv/netlist/btp_netlist.vlt \
 	  rtl/btp_pkg.sv $(NETLIST) $(NETLIST_CELLS) -f $(MACRO_LIST) -f $(TB_LIST) \
 	  --Mdir $(NETLIST_DIR)/obj -o Vbtp_tb > $(NETLIST_DIR)/build.log 2>&1 \
 	  || (tail -n 40 $(NETLIST_DIR)/build.log; exit 1)
+	@grep -E "Elapsed|Maximum resident" $(NETLIST_DIR)/build_time.log
 
 NETLIST_RUN = $(NETLIST_DIR)/obj/Vbtp_tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
