@@ -206,7 +206,7 @@ test-raw-load: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
 # -----------------------------------------------------------------------------
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_LIST   := dv/macros/btp_macros.f
-ASAP7_TESTS  ?= smoke raw_freeze
+ASAP7_TESTS  ?= smoke raw_freeze playback
 
 $(BUILD_DIR)/asap7/%/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
@@ -273,6 +273,8 @@ NETLIST_X_DIR    = $(BUILD_DIR)/netlist_x/$(NETLIST_X_BUILD)
 NETLIST_X      = $(BUILD_DIR)/syn/$(NETLIST_X_BUILD)/results/asap7/btp_$(NETLIST_X_BUILD)/base/1_2_yosys.v
 CELL_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Macro models without their backdoor package, which Icarus cannot compile
+ICARUS_MACROS  = $(filter-out %_pkg.sv,$(shell cat $(MACRO_LIST)))
 
 $(NETLIST_X):
 	$(MAKE) -C syn synth BTP_BUILD=$(NETLIST_X_BUILD)
@@ -281,7 +283,7 @@ netlist-x: $(NETLIST_X)
 	@mkdir -p $(NETLIST_X_DIR)
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || (echo "ASAP7 cell models not found"; exit 1)
 	iverilog -g2012 -s btp_netlist_x_tb $(if $(filter small,$(NETLIST_X_BUILD)),-DBTP_SMALL) \
-	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) syn/netlist/btp_fakeram_models.v $(NETLIST_X) \
+	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
 	  syn/netlist/btp_netlist_x_tb.sv > $(NETLIST_X_DIR)/compile.log 2>&1 \
 	  || (tail -n 20 $(NETLIST_X_DIR)/compile.log; exit 1)
 	vvp -n $(NETLIST_X_DIR)/sim.vvp > $(NETLIST_X_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_X_DIR)/sim.log; exit 1)
@@ -298,6 +300,9 @@ NETLIST_BUILD ?= large
 NETLIST       = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/results/asap7/btp_$(NETLIST_BUILD)/base/1_2_yosys.v
 NETLIST_DIR   = $(BUILD_DIR)/netlist/$(NETLIST_BUILD)
 NETLIST_JOBS ?= 3
+# Memory limit of each build process, so that a build too large for the
+# machine stops alone instead of waking the out-of-memory killer
+NETLIST_MEMORY_GB ?= 12
 NETLIST_CELLS = dv/netlist/DFFHQx4_ASAP7_75t_R.v $(ASAP7_CELLS)/dff.v $(ASAP7_CELLS)/empty.v \
                 $(addprefix -v ,$(wildcard $(ASAP7_CELLS)/*RVT*.v))
 NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -309,10 +314,13 @@ NETLIST_FLAGS = --binary --timing -j $(NETLIST_JOBS) -Wno-fatal -Wno-lint -Wno-s
 $(NETLIST_DIR)/obj/Vbtp_tb: $(NETLIST) $(shell find dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
 	@mkdir -p $(NETLIST_DIR)
-	$(VERILATOR) $(NETLIST_FLAGS) --top-module btp_tb -Idv/tests/cases dv/netlist/btp_netlist.vlt \
+	ulimit -v $$(( $(NETLIST_MEMORY_GB) * 1024 * 1024 )); \
+	/usr/bin/time -v -o $(NETLIST_DIR)/build_time.log \
+	  $(VERILATOR) $(NETLIST_FLAGS) --top-module btp_tb -Idv/tests/cases dv/netlist/btp_netlist.vlt \
 	  rtl/btp_pkg.sv $(NETLIST) $(NETLIST_CELLS) -f $(MACRO_LIST) -f $(TB_LIST) \
 	  --Mdir $(NETLIST_DIR)/obj -o Vbtp_tb > $(NETLIST_DIR)/build.log 2>&1 \
 	  || (tail -n 40 $(NETLIST_DIR)/build.log; exit 1)
+	@grep -E "Elapsed|Maximum resident" $(NETLIST_DIR)/build_time.log
 
 NETLIST_RUN = $(NETLIST_DIR)/obj/Vbtp_tb +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
