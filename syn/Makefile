@@ -94,10 +94,14 @@ pnr-check-%:
 	    sta -no_init -exit btp_timing.tcl > $(PNR_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
 	done
 
+# The flow runs serially whatever -j make pnr was given, because some of its
+# steps write files that have no rule of their own (2_1_floorplan.sdc) and a
+# parallel flow asks for them before they exist. A -j on make pnr runs that
+# many units at once, each with PNR_CORES threads.
 pnr-flow-%:
 	@mkdir -p $(PNR_WORK)/$*
 	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_WORK)/$*/time.log \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
 	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
 	  finish > $(PNR_WORK)/$*/flow.log 2>&1 \
 	  || (tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1)
