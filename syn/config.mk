@@ -45,6 +45,12 @@ export ADDITIONAL_LIBS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
+# Only the peak unit has 512x8 macros, which are narrower than the M5 strap
+# pitch of the platform grid, so only it adds straps over its macros.
+ifeq ($(BTP_UNIT),peak)
+export PDN_TCL            = $(BTP_ROOT)/syn/pnr/btp_pdn.tcl
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
