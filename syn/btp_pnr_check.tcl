@@ -39,6 +39,13 @@ foreach net [$block getNets] {
   }
 }
 
+# Signal ports, for the port delay check
+foreach bterm [$block getBTerms] {
+  if { [[$bterm getNet] getSigType] ni {POWER GROUND} } {
+    puts "port [$bterm getIoType] [$bterm getName]"
+  }
+}
+
 puts "cells $cells"
 puts "macros $macros"
 puts [format "die_area_um2 %.1f" $area]

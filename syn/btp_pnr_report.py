@@ -26,6 +26,37 @@ def figure(text, pattern, name, last=False):
     return float(found[-1] if last else found[0])
 
 
+PORTS = r"(?:\{([^}]+)\}|([^\]\s]+))\]"
+
+
+def port_delay_gaps(check, sdc):
+    """Ports without both a minimum and a maximum delay in the final SDC"""
+    ports = re.findall(r"^port (INPUT|OUTPUT|INOUT) (\S+)$", check, re.M)
+    if not ports:
+        raise ReportError("no ports in check.rpt")
+    clocks = set()
+    for braced, bare in re.findall(r"^create_clock .*\[get_ports " + PORTS, sdc, re.M):
+        clocks.update((braced or bare).split())
+    delays = {}
+    for line in sdc.splitlines():
+        command = re.match(r"set_(input|output)_delay\s", line)
+        if not command:
+            continue
+        bound = re.search(r"\s-(min|max)\s", line)
+        names = re.search(r"\[get_ports " + PORTS + r"\s*$", line)
+        if not bound or not names:
+            raise ReportError(f"unparsed port delay: {line[:80]}")
+        for name in (names.group(1) or names.group(2)).split():
+            delays.setdefault((command.group(1).upper(), name), set()).add(bound.group(1))
+    gaps = []
+    for direction, name in ports:
+        if name in clocks:
+            continue
+        if delays.get((direction, name), set()) != {"min", "max"}:
+            gaps.append(name)
+    return gaps
+
+
 def unit_figures(work, build, unit):
     run = work / unit
     base = f"asap7/btp_{build}_{unit}/base"
@@ -33,6 +64,7 @@ def unit_figures(work, build, unit):
     route_log = read(run / "logs" / base / "5_2_route.log")
     timing = {corner: read(run / f"timing_{corner}.rpt") for corner in ("slow", "fast")}
     usage = read(run / "time.log")
+    sdc = read(run / "results" / base / "6_final.sdc")
 
     figures = {
         "cells": figure(check, r"^cells (\d+)$", "cell count"),
@@ -41,6 +73,7 @@ def unit_figures(work, build, unit):
         "nets": figure(check, r"^signal_nets (\d+)$", "net count"),
         "unrouted": figure(check, r"^unrouted_nets (\d+)$", "unrouted net count"),
         "drc": figure(route_log, r"Number of violations = (\d+)", "router violation count", last=True),
+        "port_gaps": len(port_delay_gaps(check, sdc)),
         "hours": None,
         "memory_gb": figure(usage, r"Maximum resident set size \(kbytes\): (\d+)", "peak memory") / 1e6,
     }
@@ -71,6 +104,8 @@ def failures(figures):
         failed.append("unrouted nets")
     if figures["drc"] != 0:
         failed.append("router DRC violations")
+    if figures["port_gaps"] != 0:
+        failed.append(f"{figures['port_gaps']:.0f} ports without min and max delay")
     for corner in ("slow", "fast"):
         if min(figures[f"{corner}_setup"], figures[f"{corner}_wns"], figures[f"{corner}_tns"]) < 0:
             failed.append(f"{corner} setup")
