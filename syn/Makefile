@@ -100,8 +100,7 @@ pnr-check-%:
 # many units at once, each with PNR_CORES threads.
 pnr-flow-%:
 	@mkdir -p $(PNR_WORK)/$*
-	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_WORK)/$*/time.log \
-	  $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	TMPDIR=/tmp $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
 	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
 	  finish > $(PNR_WORK)/$*/flow.log 2>&1 \
 	  || (tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1)

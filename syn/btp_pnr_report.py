@@ -57,13 +57,32 @@ def port_delay_gaps(check, sdc):
     return gaps
 
 
+def step_usage(log_dir):
+    """Run time in hours and peak memory in GB, from the flow's step logs"""
+    logs = sorted(path for path in log_dir.glob("*.log") if not path.name.endswith(".tmp.log"))
+    if not logs:
+        raise ReportError("no step logs")
+    seconds = 0.0
+    memory_kb = 0
+    for path in logs:
+        usage = re.findall(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", read(path), re.M)
+        if not usage:
+            raise ReportError(f"no run time in {path.name}")
+        for wall, peak in usage:
+            step = 0.0
+            for part in wall.split(":"):
+                step = step * 60 + float(part)
+            seconds += step
+            memory_kb = max(memory_kb, int(peak))
+    return seconds / 3600, memory_kb / 1e6
+
+
 def unit_figures(work, build, unit):
     run = work / unit
     base = f"asap7/btp_{build}_{unit}/base"
     check = read(run / "check.rpt")
     route_log = read(run / "logs" / base / "5_2_route.log")
     timing = {corner: read(run / f"timing_{corner}.rpt") for corner in ("slow", "fast")}
-    usage = read(run / "time.log")
     sdc = read(run / "results" / base / "6_final.sdc")
 
     figures = {
@@ -74,21 +93,10 @@ def unit_figures(work, build, unit):
         "unrouted": figure(check, r"^unrouted_nets (\d+)$", "unrouted net count"),
         "drc": figure(route_log, r"Number of violations = (\d+)", "router violation count", last=True),
         "port_gaps": len(port_delay_gaps(check, sdc)),
-        "hours": None,
-        "memory_gb": figure(usage, r"Maximum resident set size \(kbytes\): (\d+)", "peak memory") / 1e6,
     }
     if not re.search(r"Complete detail routing", route_log):
         raise ReportError("detailed routing did not complete")
-    if not re.search(r"Exit status: 0$", usage, re.M):
-        raise ReportError("flow exited with an error")
-
-    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", usage)
-    if not wall:
-        raise ReportError("no run time")
-    seconds = 0.0
-    for part in wall.group(1).split(":"):
-        seconds = seconds * 60 + float(part)
-    figures["hours"] = seconds / 3600
+    figures["hours"], figures["memory_gb"] = step_usage(run / "logs" / base)
 
     for corner, text in timing.items():
         figures[f"{corner}_wns"] = figure(text, r"^wns max (\S+)$", f"{corner} setup WNS")
