@@ -64,7 +64,9 @@ power:
 # The block is laid out unit by unit from the same config.mk and SDC as
 # synthesis. PNR_UNIT selects the units of one call. The ingress of the large
 # build is past what one run can route here, so the small build's is laid out.
-PNR_UNITS ?= framer history peak readout fir_engine xing_timer ingress
+# Control is laid out by its parts. The README lists what PNR_UNITS leaves
+# out and why.
+PNR_UNITS ?= framer history readout fir_engine xing_timer status_regs ctrl_windows ingress
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
