@@ -66,7 +66,9 @@ power:
 # The block is laid out unit by unit from the same config.mk and SDC as
 # synthesis. PNR_UNIT selects the units of one call. The ingress of the large
 # build is past what one run can route here, so the small build's is laid out.
-PNR_UNITS ?= framer history peak readout fir_engine xing_timer ingress
+# Control is laid out by its parts. The README lists what PNR_UNITS leaves
+# out and why.
+PNR_UNITS ?= framer history readout fir_engine xing_timer status_regs ctrl_windows ingress
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
@@ -96,10 +98,13 @@ pnr-check-%:
 	    sta -no_init -exit btp_timing.tcl > $(PNR_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
 	done
 
+# The flow runs serially whatever -j make pnr was given, because some of its
+# steps write files that have no rule of their own (2_1_floorplan.sdc) and a
+# parallel flow asks for them before they exist. A -j on make pnr runs that
+# many units at once, each with PNR_CORES threads.
 pnr-flow-%:
 	@mkdir -p $(PNR_WORK)/$*
-	TMPDIR=/tmp /usr/bin/time -v -o $(PNR_WORK)/$*/time.log \
-	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	TMPDIR=/tmp $(MAKE) -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
 	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(PNR_WORK)/$* NUM_CORES=$(PNR_CORES) \
 	  finish > $(PNR_WORK)/$*/flow.log 2>&1 \
 	  || (tail -n 30 $(PNR_WORK)/$*/flow.log; exit 1)

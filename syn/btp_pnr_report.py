@@ -26,13 +26,64 @@ def figure(text, pattern, name, last=False):
     return float(found[-1] if last else found[0])
 
 
+PORTS = r"(?:\{([^}]+)\}|([^\]\s]+))\]"
+
+
+def port_delay_gaps(check, sdc):
+    """Ports without both a minimum and a maximum delay in the final SDC"""
+    ports = re.findall(r"^port (INPUT|OUTPUT|INOUT) (\S+)$", check, re.M)
+    if not ports:
+        raise ReportError("no ports in check.rpt")
+    clocks = set()
+    for braced, bare in re.findall(r"^create_clock .*\[get_ports " + PORTS, sdc, re.M):
+        clocks.update((braced or bare).split())
+    delays = {}
+    for line in sdc.splitlines():
+        command = re.match(r"set_(input|output)_delay\s", line)
+        if not command:
+            continue
+        bound = re.search(r"\s-(min|max)\s", line)
+        names = re.search(r"\[get_ports " + PORTS + r"\s*$", line)
+        if not bound or not names:
+            raise ReportError(f"unparsed port delay: {line[:80]}")
+        for name in (names.group(1) or names.group(2)).split():
+            delays.setdefault((command.group(1).upper(), name), set()).add(bound.group(1))
+    gaps = []
+    for direction, name in ports:
+        if name in clocks:
+            continue
+        if delays.get((direction, name), set()) != {"min", "max"}:
+            gaps.append(name)
+    return gaps
+
+
+def step_usage(log_dir):
+    """Run time in hours and peak memory in GB, from the flow's step logs"""
+    logs = sorted(path for path in log_dir.glob("*.log") if not path.name.endswith(".tmp.log"))
+    if not logs:
+        raise ReportError("no step logs")
+    seconds = 0.0
+    memory_kb = 0
+    for path in logs:
+        usage = re.findall(r"^Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB", read(path), re.M)
+        if not usage:
+            raise ReportError(f"no run time in {path.name}")
+        for wall, peak in usage:
+            step = 0.0
+            for part in wall.split(":"):
+                step = step * 60 + float(part)
+            seconds += step
+            memory_kb = max(memory_kb, int(peak))
+    return seconds / 3600, memory_kb / 1e6
+
+
 def unit_figures(work, build, unit):
     run = work / unit
     base = f"asap7/btp_{build}_{unit}/base"
     check = read(run / "check.rpt")
     route_log = read(run / "logs" / base / "5_2_route.log")
     timing = {corner: read(run / f"timing_{corner}.rpt") for corner in ("slow", "fast")}
-    usage = read(run / "time.log")
+    sdc = read(run / "results" / base / "6_final.sdc")
 
     figures = {
         "cells": figure(check, r"^cells (\d+)$", "cell count"),
@@ -41,21 +92,11 @@ def unit_figures(work, build, unit):
         "nets": figure(check, r"^signal_nets (\d+)$", "net count"),
         "unrouted": figure(check, r"^unrouted_nets (\d+)$", "unrouted net count"),
         "drc": figure(route_log, r"Number of violations = (\d+)", "router violation count", last=True),
-        "hours": None,
-        "memory_gb": figure(usage, r"Maximum resident set size \(kbytes\): (\d+)", "peak memory") / 1e6,
+        "port_gaps": len(port_delay_gaps(check, sdc)),
     }
     if not re.search(r"Complete detail routing", route_log):
         raise ReportError("detailed routing did not complete")
-    if not re.search(r"Exit status: 0$", usage, re.M):
-        raise ReportError("flow exited with an error")
-
-    wall = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", usage)
-    if not wall:
-        raise ReportError("no run time")
-    seconds = 0.0
-    for part in wall.group(1).split(":"):
-        seconds = seconds * 60 + float(part)
-    figures["hours"] = seconds / 3600
+    figures["hours"], figures["memory_gb"] = step_usage(run / "logs" / base)
 
     for corner, text in timing.items():
         figures[f"{corner}_wns"] = figure(text, r"^wns max (\S+)$", f"{corner} setup WNS")
@@ -71,6 +112,8 @@ def failures(figures):
         failed.append("unrouted nets")
     if figures["drc"] != 0:
         failed.append("router DRC violations")
+    if figures["port_gaps"] != 0:
+        failed.append(f"{figures['port_gaps']:.0f} ports without min and max delay")
     for corner in ("slow", "fast"):
         if min(figures[f"{corner}_setup"], figures[f"{corner}_wns"], figures[f"{corner}_tns"]) < 0:
             failed.append(f"{corner} setup")
