@@ -33,6 +33,7 @@ module btp_pnr_framer
     input logic              frame_input_error,
     input logic              frame_cmd_error,
     input logic              frame_frozen,
+    input logic              frame_playback,
 
     // Raw slots
     input  logic [SLOT_COUNT_W-1:0]                 slot_ready_count,
@@ -78,6 +79,7 @@ module btp_pnr_framer
   assign frame.input_error = frame_input_error;
   assign frame.cmd_error   = frame_cmd_error;
   assign frame.frozen      = frame_frozen;
+  assign frame.playback    = frame_playback;
 
   assign slots.ready_count = slot_ready_count;
   assign slots.data        = slot_data;
