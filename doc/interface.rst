@@ -188,7 +188,7 @@ The effect of each accepted command is given in the following table.
                        the number it would have had without the BCR differs, ``STATUS.MISALIGNED``
                        is set and ``MISALIGN_COUNT`` increments.
    L1A                 ``L1A_COUNT`` increments and one event is allocated in the readout.
-   Test pulse          If playback is armed, a run starts with the next crossing (section Playback).
+   Test pulse          If playback is armed, a run starts with a following crossing (section Playback).
    Resync              A resync becomes pending (see Resync). The readout drops every event not yet
                        in transmission and clears the event number.
    ==================  ==========================================================================
@@ -618,14 +618,19 @@ A run starts in one of two ways.
   It has no effect when ``STATUS.PLAYBACK`` is set in cycle ``c`` or ``c + 1``.
   ``STATUS.PLAYBACK_ARMED`` is not changed.
 * A write of 1 to ``PLAYBACK_CMD.ARM`` sets ``STATUS.PLAYBACK_ARMED``. An
-  accepted test pulse in crossing ``t`` while armed starts a run with crossing
-  ``s = t + 1`` and clears ``STATUS.PLAYBACK_ARMED``. The pulse finds playback
-  armed when the access cycle of the ``ARM`` write is at or before ``T(t)``.
-  It has no effect when ``STATUS.PLAYBACK`` is set in cycle ``T(t) + 1``, so a
-  pulse in the first crossing after a run can start the next run.
+  accepted test pulse in crossing ``t`` while armed starts a run with the
+  first crossing ``s`` for which ``T(s)`` is at or after ``T(t) + 3``, and
+  clears ``STATUS.PLAYBACK_ARMED``. This is crossing ``t + 1`` unless a re-lock
+  starts a crossing one or two cycles after the pulse (section Test memory).
+  The pulse finds playback armed when the access cycle of the ``ARM`` write is
+  at or before ``T(t)``. It has no effect when ``STATUS.PLAYBACK`` is set in
+  cycle ``T(t) + 1``, so a pulse in the first crossing after a run can start
+  the next run.
 
 A write with both ``START`` and ``ARM`` set starts a run and arms playback for
-a later test pulse. ``PLAYBACK_CFG`` is taken in the access cycle of the
+a later test pulse. When a ``START`` write with access cycle ``T(t)`` and the
+test pulse of crossing ``t`` start a run together, the run starts as for the
+test pulse. ``PLAYBACK_CFG`` is taken in the access cycle of the
 ``START`` write, or in cycle ``T(t)`` for a run started by a test pulse, and a
 write to it with its access cycle at or before that cycle applies to the run.
 
@@ -656,15 +661,20 @@ in the small build, are unmapped and give PSLVERR. A test-memory access whose
 first access cycle sees ``STATUS.PLAYBACK`` set, or comes while ``rst_n`` is
 low, completes with PSLVERR in that cycle and changes nothing. Any other access
 has ``pready`` high at most 4 cycles after its first access cycle, and a write
-is complete when ``pready`` rises. An access in flight when ``rst_n`` falls
+is complete when ``pready`` rises. An access that is not refused reads or
+writes its word before the first played beat of a later run is read, so that
+run plays every word written by it. An access in flight when ``rst_n`` falls
 completes with PSLVERR in the first cycle of the reset, and the word it writes
 holds its old or its new value. The test memory is not reset and holds
 undefined data until written.
 
-A test pulse in the crossing in which a resync re-locks the timer can start a
-run with the re-locking crossing itself. A test-memory write admitted in cycle
-``T(t) + 1`` can then meet the read of the first played beat, and the order of
-the two is free, so that beat is played with the old or the new word.
+A test pulse in the crossing in which a resync re-locks the timer starts its
+run with the re-locking crossing ``r`` when ``T(r)`` is at or after
+``T(t) + 3``. When the re-locking strobe comes one or two cycles after the
+pulse (``T(r)`` is ``T(t) + 1`` or ``T(t) + 2``), crossing ``r`` is taken from
+the ADC and the run starts with crossing ``r + 1``. This keeps the first played
+read after the last access admitted before ``STATUS.PLAYBACK`` rises, which has
+its first access cycle at ``T(t) + 1`` at the latest.
 
 Registers
 =========
@@ -849,9 +859,9 @@ following table.
    Freeze trigger while frozen                     No effect
    Unfreeze while events wait to be copied         Unfreeze held until they are copied
    START or test pulse during a playback run       No effect
-   START write and test pulse, same crossing       One run, from the same crossing, and ARMED cleared
+   START write and test pulse, same crossing       One run, and ARMED cleared, started as for the pulse if the write's access cycle is ``T(t)``
    STOP and START or ARM in one write              STOP wins, playback stopped and disarmed
    ARM write and test pulse                        The pulse starts a run if the write's access cycle is at or before ``T(t)``
    STOP write and test pulse                       No run if the write's access cycle is at or before ``T(t)``, else the run ends before it plays
-   Test-memory access and the start of a run       The access completes before the first played beat is read, except at a re-lock (section Playback)
+   Test-memory access and the start of a run       An access that is not refused reads or writes its word before the first played beat is read
    ==============================================  ==================================================
