@@ -17,6 +17,7 @@ rtl/lib/btp_regfile.sv
 rtl/lib/btp_sram_sp.sv
 rtl/lib/btp_tmr_copy.sv
 rtl/lib/btp_tmr_reg.sv
+rtl/lib/btp_mem_reply.sv
 rtl/ingress/btp_playback.sv
 rtl/ingress/btp_test_memory.sv
 rtl/ingress/btp_ingress.sv

@@ -356,58 +356,18 @@ module btp_raw_history
   // ---------------------------------------------------------------------------
   // APB reads
   // ---------------------------------------------------------------------------
-  // The master holds req through the ack cycle, so a new grant waits until
-  // the ack is over.
-  logic                  access_read_q;
-  logic                  access_ack_q;
-  logic                  access_word_clk;
-  logic [WORD_IDX_W-1:0] access_word_q;
-  logic                  access_data_clk;
-  logic [APB_DATA_W-1:0] access_rdata_q;
-  logic [APB_DATA_W-1:0] access_selected;
-
-  assign access_busy = access_read_q || access_ack_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      access_read_q <= 1'b0;
-      access_ack_q  <= 1'b0;
-    end else begin
-      access_read_q <= access_grant;
-      access_ack_q  <= access_read_q;
-    end
-  end
-
-  btp_clock_gate u_access_word_gate (
-      .clk      (clk),
-      .enable   (access_grant),
-      .gated_clk(access_word_clk)
+  btp_mem_reply #(
+      .WORDS(BEAT_WORDS)
+  ) u_reply (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .grant(access_grant),
+      .word (access_fields.word),
+      .keep (map_bit_q),
+      .data (sram_data),
+      .busy (access_busy),
+      .ack  (access_ack),
+      .rdata(access_rdata)
   );
-
-  always_ff @(posedge access_word_clk) begin
-    access_word_q <= access_fields.word;
-  end
-
-  always_comb begin
-    access_selected = '0;
-    for (int unsigned word = 0; word < BEAT_WORDS; word++) begin
-      if (access_word_q == WORD_IDX_W'(word)) begin
-        access_selected = sram_data[word*APB_DATA_W+:APB_DATA_W];
-      end
-    end
-  end
-
-  btp_clock_gate u_access_data_gate (
-      .clk      (clk),
-      .enable   (access_read_q),
-      .gated_clk(access_data_clk)
-  );
-
-  always_ff @(posedge access_data_clk) begin
-    access_rdata_q <= map_bit_q ? access_selected : '0;
-  end
-
-  assign access_ack   = access_ack_q;
-  assign access_rdata = access_rdata_q;
 
 endmodule

@@ -25,6 +25,7 @@ module btp_playback
   logic                   running_before_q;
   logic                   armed_q;
   logic                   pending_q;
+  logic                   pulse_before_q;
   logic [TEST_XING_W-1:0] index_q;
   logic [TEST_XING_W-1:0] last_q;
   logic                   loop_q;
@@ -61,22 +62,17 @@ module btp_playback
   // ---------------------------------------------------------------------------
   // Crossing at the ports
   // ---------------------------------------------------------------------------
-  // A test pulse starts its run with the next crossing, which on a re-lock can
-  // begin in the cycle of the pulse itself.
-  logic                   next_played;
-  logic [TEST_XING_W-1:0] next_index;
-  logic [TEST_XING_W-1:0] next_last;
-  logic                   next_loop;
-  logic                   run_wraps;
+  // A run started by a test pulse skips a crossing that a re-lock starts in
+  // the cycle of the pulse or the next one, so its first played read comes
+  // after the last test-memory access admitted before STATUS.PLAYBACK rose.
+  logic next_played;
+  logic run_wraps;
 
-  assign next_played = pending_q || pulse_accept;
-  assign next_index  = pulse_accept ? '0 : index_q;
-  assign next_last   = pulse_accept ? cfg_last_q : last_q;
-  assign next_loop   = pulse_accept ? cfg_loop_q : loop_q;
-  assign run_wraps   = (next_index == next_last);
+  assign next_played = pending_q && !pulse_before_q;
+  assign run_wraps   = (index_q == last_q);
 
   assign port_played = port_xing_start ? next_played : current_played_q;
-  assign port_xing   = port_xing_start ? next_index : current_index_q;
+  assign port_xing   = port_xing_start ? index_q : current_index_q;
 
   // ---------------------------------------------------------------------------
   // State update
@@ -87,6 +83,7 @@ module btp_playback
       running_before_q <= 1'b0;
       armed_q          <= 1'b0;
       pending_q        <= 1'b0;
+      pulse_before_q   <= 1'b0;
       index_q          <= '0;
       last_q           <= '0;
       loop_q           <= 1'b0;
@@ -94,6 +91,7 @@ module btp_playback
       current_index_q  <= '0;
     end else begin
       running_before_q <= running_q;
+      pulse_before_q   <= pulse_accept;
 
       // Armed
       if (play.stop || pulse_accept) begin
@@ -112,8 +110,8 @@ module btp_playback
       if (play.stop) begin
         pending_q <= 1'b0;
       end else if (port_xing_start && next_played) begin
-        pending_q <= !run_wraps || next_loop;
-        index_q   <= run_wraps ? '0 : next_index + 1'b1;
+        pending_q <= !run_wraps || loop_q;
+        index_q   <= run_wraps ? '0 : index_q + 1'b1;
       end else if (begin_run) begin
         pending_q <= 1'b1;
         index_q   <= '0;
@@ -123,13 +121,13 @@ module btp_playback
       if (begin_run) begin
         running_q <= 1'b1;
       end else if (port_xing_start) begin
-        running_q <= next_played;
+        running_q <= pending_q;
       end
 
       // Crossing in the input register
       if (port_xing_start) begin
         current_played_q <= next_played;
-        current_index_q  <= next_index;
+        current_index_q  <= index_q;
       end
     end
   end
