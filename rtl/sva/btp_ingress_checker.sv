@@ -44,6 +44,7 @@ module btp_ingress_checker
     input logic [     APB_DATA_W-1:0]                               test_wdata,
     input logic                                                     test_ack,
     input logic [     APB_DATA_W-1:0]                               test_rdata,
+    input logic                                                     test_grant,
     input logic [     TEST_WORDS-1:0]                               read_words,
     input logic [         BEAT_W-1:0]                               input_data,
     input logic [    CH_PER_BEAT-1:0][   ENTRY_W-1:0]               stage2_entry,
@@ -113,9 +114,8 @@ module btp_ingress_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow_valid_q <= '0;
-    end else if (test_req && test_ack && test_write) begin
-      // A write that meets the start of a run may be played old or new
-      shadow_valid_q[test_addr] <= !play_running;
+    end else if (test_grant && test_write) begin
+      shadow_valid_q[test_addr] <= 1'b1;
       shadow_q[test_addr]       <= test_wdata;
     end
   end
@@ -441,8 +441,25 @@ module btp_ingress_checker
   a_ack_single :
   assert property (test_ack |=> !test_ack);
 
+  // Control raises req in the cycle after the first access cycle and registers
+  // the ack into pready, so a grant on arrival and an ack two cycles later give
+  // pready 4 cycles after the first access cycle.
+  a_grant_on_request :
+  assert property ($rose(test_req) |-> test_grant);
+
+  a_grant_needs_request :
+  assert property (test_grant |-> $rose(test_req));
+
   a_ack_in_time :
-  assert property ($rose(test_req) |-> ##[1:3] test_ack);
+  assert property (test_grant |-> ##2 test_ack);
+
+  // A refused access never reaches the memory
+  a_request_outside_run :
+  assert property ($rose(test_req) |-> !$past(play_running));
+
+  // Played reads and APB accesses own the word RAMs in different cycles
+  a_access_apart_from_reads :
+  assert property (test_grant |-> (read_words == '0));
 
   a_request_stable :
   assert property (test_req && !test_ack |=> test_req && $stable(
@@ -493,6 +510,7 @@ bind btp_ingress btp_ingress_checker u_checker (
     .test_wdata        (test_access.wdata),
     .test_ack          (test_access.ack),
     .test_rdata        (test_access.rdata),
+    .test_grant        (u_test_memory.access_grant),
     .read_words        (read_words),
     .input_data        (input_data_q),
     .stage2_entry      ({g_pos[7].stage2_entry_q, g_pos[6].stage2_entry_q,
