@@ -156,6 +156,7 @@ are listed in the following table.
    ``running_q``         ``STATUS.PLAYBACK``, ``play.running``
    ``armed_q``           ``STATUS.PLAYBACK_ARMED``, ``play.armed``
    ``pending_q``         The next crossing is played
+   ``pulse_before_q``    A test pulse was accepted in the previous cycle
    ``index_q``           Test-memory crossing of the next played crossing
    ``last_q``            ``XINGS`` taken when the run starts
    ``loop_q``            ``LOOP`` taken when the run starts
@@ -167,10 +168,12 @@ A ``START`` pulse is accepted when ``STATUS.PLAYBACK`` is clear in the access
 cycle of its write and in the cycle of the pulse. It sets ``pending_q``, and
 the next ``T(s)`` is at least one cycle later, which gives the rule
 ``c <= T(s) - 2``. A test pulse is accepted when playback is armed, or an
-``ARM`` pulse comes in the same cycle, and no run is in progress. Its run
-starts with the next crossing, and the pulse is also used in its own cycle
-because a re-lock can start that crossing in the cycle of the pulse. A
-``STOP`` pulse clears ``pending_q`` and ``armed_q``, and wins over an
+``ARM`` pulse comes in the same cycle, and no run is in progress. The pulse
+``play.test_pulse`` comes in cycle ``T(t) + 1`` and sets ``pending_q`` like
+``START``. A crossing that a re-lock starts in that cycle finds ``pending_q``
+still clear, and one that starts in the next cycle is held back by
+``pulse_before_q``, so the first played crossing has ``T(s)`` at or after
+``T(t) + 3``. A ``STOP`` pulse clears ``pending_q`` and ``armed_q``, and wins over an
 ``ARM``, ``START`` or test pulse in the same cycle. ``running_q`` falls at
 the end of cycle ``T(e)`` of the first crossing that is not played. ``rst_n``
 clears the whole run state.
@@ -183,15 +186,16 @@ next cycle, the cycle in which the input register would hold the ADC beat,
 and a multiplexer after the register passes it on. A played beat loads no
 input-register slice and does not depend on ``adc_valid``.
 
-An APB access over ``test_access`` is granted when its word RAM is not read
-by playback in that cycle, and acknowledged two cycles later, with the read
-data registered. Control refuses accesses while ``STATUS.PLAYBACK`` is set, so
-a played read and an access meet only when a re-lock starts a run one or two
-cycles after its test pulse. A write is then parked in a one-word buffer and
-acknowledged on time, and the buffer is written in the first cycle its word
-RAM is free, so the first played crossing sees the old or the new word. A read
-waits for its word instead, which can take longer than the access time of the
-specification.
+An APB access over ``test_access`` is granted in the cycle its request
+arrives, the cycle after its first access cycle, and acknowledged two cycles
+later with the read data registered. Control refuses accesses while
+``STATUS.PLAYBACK`` is set. The last access admitted before a run therefore
+has its RAM cycle at ``T(t) + 2`` at the latest for a test pulse, and before
+the ``START`` write for ``START``. The first played read comes at ``T(t) + 3``
+or ``c + 2`` at the earliest, so accesses and played reads never share a
+cycle and the RAMs need no arbitration. The grant, the acknowledge and the
+word select of the read data are the module ``btp_mem_reply``, which the raw
+history uses too.
 
 ``PLAYBACK_CFG`` is taken from a copy delayed by one cycle, so a run gets the
 value of the access cycle of its ``START`` write, or of cycle ``T(t)`` for a

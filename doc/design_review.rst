@@ -232,8 +232,11 @@ the specification. It found the cases of the following table.
        re-locking crossing, so a test-memory access admitted in the cycle after
        the pulse could meet the first played read.
      - Moderate
-     - The order of that write and the read is free. A read admitted then can
-       wait for the played beats (see the known issues).
+     - A test pulse starts its run with the first crossing that begins at
+       least three cycles after the pulse, so a re-lock one or two cycles
+       after it leaves the re-locking crossing to the ADC. Every access
+       admitted before ``STATUS.PLAYBACK`` rises has its RAM cycle before the
+       first played read, and the parked write is gone.
      - Not covered by a test. The ingress checker holds the handshake rules.
    * - 24
      - A re-lock that cut a played crossing short left the fate of its
