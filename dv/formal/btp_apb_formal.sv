@@ -13,7 +13,6 @@ module btp_apb_formal
     input logic [APB_ADDR_W-1:0] paddr_in,
     input logic [APB_DATA_W-1:0] pwdata_in,
     input logic                  lut_ack_in,
-    input logic                  test_ack_in,
     input logic                  raw_ack_in,
     input logic                  spy_ack_in,
     input logic                  raw_frozen_in,
@@ -47,8 +46,17 @@ module btp_apb_formal
   // APB master
   // ---------------------------------------------------------------------------
   // The master holds address, direction and data through a transfer and loses
-  // the transfer when presetn falls.
+  // the transfer when presetn falls. With BTP_APB_RESTART a transfer from idle
+  // has its setup phase in the cycle of start_in, so that it can start in the
+  // first cycle after presetn rises.
+`ifdef BTP_APB_RESTART
+  localparam bit SETUP_FROM_IDLE = 1'b1;
+`else
+  localparam bit SETUP_FROM_IDLE = 1'b0;
+`endif
+
   bus_state_e                  state_q;
+  logic                        setup_cycle;
   logic       [APB_ADDR_W-1:0] paddr_q;
   logic                        pwrite_q;
   logic       [APB_DATA_W-1:0] pwdata_q;
@@ -62,11 +70,13 @@ module btp_apb_formal
   logic                        pslverr;
   logic                        completion;
 
-  assign psel       = (state_q != BUS_IDLE);
+  assign setup_cycle = (state_q == BUS_SETUP)
+                    || (SETUP_FROM_IDLE && (state_q == BUS_IDLE) && start_in);
+  assign psel       = (state_q == BUS_ACCESS) || setup_cycle;
   assign penable    = (state_q == BUS_ACCESS);
-  assign pwrite     = (state_q == BUS_SETUP) ? pwrite_in : pwrite_q;
-  assign paddr      = (state_q == BUS_SETUP) ? paddr_in : paddr_q;
-  assign pwdata     = (state_q == BUS_SETUP) ? pwdata_in : pwdata_q;
+  assign pwrite     = setup_cycle ? pwrite_in : pwrite_q;
+  assign paddr      = setup_cycle ? paddr_in : paddr_q;
+  assign pwdata     = setup_cycle ? pwdata_in : pwdata_q;
   assign completion = psel && penable && pready;
 
   always_ff @(posedge clk) begin
@@ -74,7 +84,7 @@ module btp_apb_formal
       state_q <= BUS_IDLE;
     end else begin
       case (state_q)
-        BUS_IDLE:  state_q <= start_in ? BUS_SETUP : BUS_IDLE;
+        BUS_IDLE:  state_q <= !start_in ? BUS_IDLE : (SETUP_FROM_IDLE ? BUS_ACCESS : BUS_SETUP);
         BUS_SETUP: state_q <= BUS_ACCESS;
         default:   state_q <= !pready ? BUS_ACCESS : (start_in ? BUS_SETUP : BUS_IDLE);
       endcase
@@ -82,7 +92,7 @@ module btp_apb_formal
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       paddr_q  <= paddr_in;
       pwrite_q <= pwrite_in;
       pwdata_q <= pwdata_in;
@@ -92,7 +102,8 @@ module btp_apb_formal
   // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
-  // Each memory acknowledges a request that it sees held.
+  // The LUT and the histories acknowledge a request that they see held. The
+  // test memory answers with its own reply logic, which grants on arrival.
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
       .DATA_W(ENERGY_W)
@@ -119,6 +130,8 @@ module btp_apb_formal
   logic spy_req;
   logic lut_ack;
   logic test_ack;
+  logic test_grant;
+  logic test_busy;
   logic raw_ack;
   logic spy_ack;
 
@@ -127,7 +140,21 @@ module btp_apb_formal
   assign raw_req           = raw_access.req;
   assign spy_req           = spy_access.req;
   assign lut_ack           = lut_ack_in && lut_req;
-  assign test_ack          = test_ack_in && test_req;
+  btp_mem_reply #(
+      .WORDS(TEST_WORDS)
+  ) u_test_reply (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .grant(test_grant),
+      .word (test_access.addr[WORD_IDX_W-1:0]),
+      .keep (1'b1),
+      .data ('0),
+      .busy (test_busy),
+      .ack  (test_ack),
+      .rdata()
+  );
+
+  assign test_grant        = rst_n && test_req && !test_busy;
   assign raw_ack           = raw_ack_in && raw_req;
   assign spy_ack           = spy_ack_in && spy_req;
   assign lut_access.ack    = lut_ack;
@@ -324,7 +351,7 @@ module btp_apb_formal
     test_prev_q <= test_req;
     raw_prev_q  <= raw_req;
     spy_prev_q  <= spy_req;
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       lut_raised_q  <= 1'b0;
       test_raised_q <= 1'b0;
       raw_raised_q  <= 1'b0;
@@ -350,10 +377,40 @@ module btp_apb_formal
                      && (!spy_target || spy_owned_q);
 
   // ---------------------------------------------------------------------------
+  // Test-memory transfers
+  // ---------------------------------------------------------------------------
+  // An in-range test-memory address, decoded independently of the slave, and
+  // the cycles since the first access cycle, saturating at 7
+  localparam int unsigned WAIT_W = 3;
+
+  logic              test_window;
+  logic              test_transfer_q;
+  logic [WAIT_W-1:0] test_wait_q;
+  logic              test_access_cycle;
+  logic              test_first_cycle;
+
+  assign test_window = (paddr[19:14] == 6'b10_0000) && (paddr[1:0] == 2'b00)
+                    && (paddr[2+:WORD_IDX_W] < WORD_IDX_W'(TEST_WORDS))
+                    && ({1'b0, paddr[6+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
+  assign test_access_cycle = presetn && (state_q == BUS_ACCESS) && test_transfer_q;
+  assign test_first_cycle = test_access_cycle && (test_wait_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (setup_cycle) begin
+      test_transfer_q <= test_window;
+      test_wait_q     <= '0;
+    end else if (test_wait_q != '1) begin
+      test_wait_q <= test_wait_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (!first_q) begin
+      a_test_refused : assert (!test_first_cycle || (rst_n && !playing_in) || (pready && pslverr));
+      a_test_in_time : assert (!test_access_cycle || (test_wait_q < 3'd4) || pready);
       a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
       a_ready_in_access : assert (!pready || (psel && penable));
       a_error_with_ready : assert (!pslverr || pready);

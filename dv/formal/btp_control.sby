@@ -4,6 +4,7 @@
 
 [tasks]
 apb
+apb_restart
 relock
 
 [options]
@@ -15,8 +16,10 @@ abc pdr
 
 [script]
 apb: read_slang --dir-prefix ../src/ -f ../src/rtl/btp_small.f ../src/btp_apb_formal.sv --top btp_apb_formal
+apb_restart: read_slang -D BTP_APB_RESTART --dir-prefix ../src/ -f ../src/rtl/btp_small.f ../src/btp_apb_formal.sv --top btp_apb_formal
 relock: read_slang --dir-prefix ../src/ -f ../src/rtl/btp_small.f ../src/btp_timer_formal.sv --top btp_timer_formal
 apb: prep -top btp_apb_formal
+apb_restart: prep -top btp_apb_formal
 relock: prep -top btp_timer_formal
 flatten
 opt_clean

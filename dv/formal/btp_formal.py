@@ -13,6 +13,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 FORMAL_DIR = os.path.dirname(os.path.abspath(__file__))
+KNOWN_FAILURES = os.path.join(FORMAL_DIR, "..", "tests", "known_failures.txt")
 SBY_FILES = ["btp_readout.sby", "btp_framer.sby", "btp_fir.sby", "btp_control.sby"]
 
 
@@ -59,6 +60,20 @@ def describe_engine(sections, task):
     if engine.startswith("smtbmc"):
         return engine, "unbounded (k-induction, k=%s)" % depth
     return engine, "unbounded"
+
+
+# Known failing properties: formal, unit, task, property, reason
+def load_known_failures(path):
+    known = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split(None, 4)
+            if fields and fields[0] == "formal":
+                if len(fields) < 5:
+                    raise SystemExit("%s: a formal failure needs unit, task, property and "
+                                     "reason: %s" % (path, line.strip()))
+                known[tuple(fields[1:4])] = fields[4].strip()
+    return known
 
 
 # -----------------------------------------------------------------------------
@@ -122,19 +137,33 @@ def main():
         futures = [pool.submit(run_task, build_dir, sby_file, task) for sby_file, task, _ in runs]
         results = [future.result() for future in futures]
 
+    # A task counts as a known failure only when it failed on listed properties
+    known = load_known_failures(KNOWN_FAILURES)
     failed = 0
+    known_failed = 0
     for (_, _, (engine, depth)), (unit, task, verdict, properties, seconds) in zip(runs, results):
-        if verdict != "PASS" or not properties:
+        failing = [name for name, status in properties if status == "FAIL"]
+        listed = verdict == "FAIL" and failing and all(
+            (unit, task, name) in known for name in failing)
+        if listed:
+            known_failed += 1
+        elif verdict != "PASS" or not properties:
             failed += 1
         if not properties:
             properties = [("(no property reported)", verdict)]
         for name, status in properties:
             result = status if verdict == "PASS" else "%s (task %s)" % (status, verdict)
-            print("%-8s %-10s %-24s %-13s %-30s %-24s %5.0f s" %
+            if (unit, task, name) in known and status == "FAIL":
+                result += " known"
+            print("%-8s %-12s %-24s %-13s %-30s %-24s %5.0f s" %
                   (unit, task, name, engine, depth, result, seconds))
+        for name in failing:
+            if (unit, task, name) in known:
+                print("known failure %s %s %s: %s" % (unit, task, name, known[(unit, task, name)]))
 
-    print("FORMAL %s: %d of %d tasks proved" %
-          ("PASSED" if failed == 0 else "FAILED", len(results) - failed, len(results)))
+    proved = len(results) - failed - known_failed
+    print("FORMAL %s: %d of %d tasks proved, %d failed on known issues" %
+          ("PASSED" if failed == 0 else "FAILED", proved, len(results), known_failed))
     return 1 if failed else 0
 
 

@@ -29,7 +29,7 @@ def load_known_failures(path):
             if not line or line.startswith("#"):
                 continue
             fields = line.split(None, 2)
-            if fields[0] in ("mutant", "coverage"):
+            if fields[0] in ("mutant", "coverage", "formal"):
                 continue
             if len(fields) < 3:
                 raise SystemExit(f"{path}: a known failure needs build, test and reason: {line}")

@@ -112,7 +112,7 @@ The figures below were measured with the make target named in each row.
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | RTL line and branch coverage, both builds | 90 % each | lines 97.5 % (large and small), branches 99.0 % (large) and 98.8 % (small), no exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 10 of 10 proof tasks pass, all unbounded: 6 by abc pdr and 4 by k-induction (k = 12, 12, 16 and 36) | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 10 of 11 proof tasks pass, all unbounded: 6 by abc pdr and 4 by k-induction (k = 12, 12, 16 and 36). The `apb_restart` task fails one property, listed below | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
@@ -153,8 +153,7 @@ out (see known issues).
 | Synthesis and netlist figures predate playback | `make synth` (both builds), `make test-asap7`, `make netlist-x` and `make netlist-test` ran on the RTL before the test memory, the playback logic and the slice-gated input register were added. The cell counts leave them out, and none of the netlist checks has run on them. |
 | Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
-| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. No test reaches this case. |
-| Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
 | CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
+| Test-memory access after an APB reset can take 5 cycles | `make formal` fails `a_test_in_time` in the `apb_restart` task. A transfer cut by `presetn` leaves its memory request waiting for its acknowledge. A test-memory transfer whose setup phase is in the first cycle after `presetn` rises is then launched one cycle late, and `pready` comes 5 cycles after its first access cycle. The specification allows 4. The memory port of control launches only after the old request has dropped. No simulation test reaches this case. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Liveness is not proved. |
