@@ -278,9 +278,9 @@ No line is excluded.
    Cover bins hit                  65 of 65                           60 of 60
    ==============================  =================================  =================================
 
-The lines missed in ``btp_test_memory`` are those of the parked write, which
-only a test-memory write meeting a played read reaches. No top-level test
-reaches it yet, and the known-issues list says so.
+The lines missed in ``btp_test_memory`` were those of its parked write, which
+has since been removed. ``make coverage`` has not been run again since, so the
+figures of the table are those of the earlier RTL.
 
 Formal proofs
 =============
@@ -346,7 +346,12 @@ helper invariants it needs are proved in the same task.
    * - Control
      - ``pready`` rises only in access cycles, ``pslverr`` only with
        ``pready``, nothing completes while ``presetn`` is low, and a
-       memory-backed completion answers its own transfer's request.
+       memory-backed completion answers its own transfer's request. A
+       test-memory access is refused in its first access cycle during a run or
+       while ``rst_n`` is low, and completes within 4 cycles otherwise. Task
+       ``apb`` runs a master that starts from idle with a setup phase, task
+       ``apb_restart`` one whose setup phase can be the first cycle after
+       ``presetn`` rises.
      - abc pdr
      - Unbounded
    * - Control
@@ -402,13 +407,14 @@ is lost.
    * - ``control response``
      - A test-memory access completes (``a_test_response``).
      - 4 cycles
-     - The test memory acknowledges a request at most 2 cycles after it
-       rises.
+     - None on the test memory, which answers with its own reply logic
+       (``btp_mem_reply``).
    * - ``control response_cut``
      - A transfer whose setup cycle finds a request left by a transfer that
        ``presetn`` cut completes (``a_response_after_cut``).
      - Limit of its window
-     - Every memory acknowledges a request at most 8 cycles after it rises.
+     - The LUT and the histories acknowledge a request at most 8 cycles after
+       it rises, the test memory answers with its own reply logic.
    * - ``control test_memory``
      - A test-memory access completes, against the real test memory,
        playback and crossing timer (``a_test_memory_response``).
@@ -432,7 +438,7 @@ and reaches, in 87 cycles, a frame start at which eight copied events are held
 and one was already copied at the frame before. The assumptions of the supply
 proof therefore leave the full queue in.
 
-The first three acknowledge times of ``control response`` are the most that
+The acknowledge times of ``control response`` are the most that
 each window's limit leaves a memory once the port has launched its request.
 They are assumptions of the proof, not properties of the memories, and no
 proof holds the LUT or the histories to them. ``control response_cut`` shows
@@ -496,13 +502,10 @@ and never to the product, with the result of the proof task on that copy.
      - ``btp_readout``: the drain reads only in phase 3
      - ``a_slot_supply`` fails
 
-``control test_memory`` fails on the RTL itself. In its counterexample a
-test-memory read is admitted while no run is in progress, a test pulse then
-starts a run with a re-locking crossing, and the first played beat reads the
-word of the access. The access waits for the word and completes 5 cycles after
-its first access cycle. With the limit raised to 6 the proof still fails, so
-longer waits exist in the small build as well. The task is in the known-issues
-list.
+``control test_memory`` passes since a run starts no earlier than three
+cycles after its test pulse. Before that change it failed on the RTL, with a
+read admitted just before a test pulse that started a run with a re-locking
+crossing and waited for the played beat of its word.
 
 Runs
 ====

@@ -13,7 +13,6 @@ module btp_apb_formal
     input logic [ APB_ADDR_W-1:0] paddr_in,
     input logic [ APB_DATA_W-1:0] pwdata_in,
     input logic                   lut_ack_in,
-    input logic                   test_ack_in,
     input logic                   raw_ack_in,
     input logic                   spy_ack_in,
     input logic                   raw_frozen_in,
@@ -57,11 +56,20 @@ module btp_apb_formal
   // APB master
   // ---------------------------------------------------------------------------
   // The master holds address, direction and data through a transfer and loses
-  // the transfer when presetn falls.
+  // the transfer when presetn falls. With BTP_APB_RESTART a transfer from idle
+  // has its setup phase in the cycle of start_in, so that it can start in the
+  // first cycle after presetn rises.
+`ifdef BTP_APB_RESTART
+  localparam bit SETUP_FROM_IDLE = 1'b1;
+`else
+  localparam bit SETUP_FROM_IDLE = 1'b0;
+`endif
+
   bus_state_e                  state_q;
   logic       [APB_ADDR_W-1:0] paddr_q;
   logic                        pwrite_q;
   logic       [APB_DATA_W-1:0] pwdata_q;
+  logic                        setup_cycle;
   logic                        psel;
   logic                        penable;
   logic                        pwrite;
@@ -72,11 +80,13 @@ module btp_apb_formal
   logic                        pslverr;
   logic                        completion;
 
-  assign psel       = (state_q != BUS_IDLE);
+  assign setup_cycle = (state_q == BUS_SETUP)
+                    || (SETUP_FROM_IDLE && (state_q == BUS_IDLE) && start_in);
+  assign psel       = (state_q == BUS_ACCESS) || setup_cycle;
   assign penable    = (state_q == BUS_ACCESS);
-  assign pwrite     = (state_q == BUS_SETUP) ? pwrite_in : pwrite_q;
-  assign paddr      = (state_q == BUS_SETUP) ? paddr_in : paddr_q;
-  assign pwdata     = (state_q == BUS_SETUP) ? pwdata_in : pwdata_q;
+  assign pwrite     = setup_cycle ? pwrite_in : pwrite_q;
+  assign paddr      = setup_cycle ? paddr_in : paddr_q;
+  assign pwdata     = setup_cycle ? pwdata_in : pwdata_q;
   assign completion = psel && penable && pready;
 
   always_ff @(posedge clk) begin
@@ -84,7 +94,7 @@ module btp_apb_formal
       state_q <= BUS_IDLE;
     end else begin
       case (state_q)
-        BUS_IDLE:  state_q <= start_in ? BUS_SETUP : BUS_IDLE;
+        BUS_IDLE:  state_q <= !start_in ? BUS_IDLE : (SETUP_FROM_IDLE ? BUS_ACCESS : BUS_SETUP);
         BUS_SETUP: state_q <= BUS_ACCESS;
         default:   state_q <= !pready ? BUS_ACCESS : (start_in ? BUS_SETUP : BUS_IDLE);
       endcase
@@ -92,7 +102,7 @@ module btp_apb_formal
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       paddr_q  <= paddr_in;
       pwrite_q <= pwrite_in;
       pwdata_q <= pwdata_in;
@@ -102,7 +112,8 @@ module btp_apb_formal
   // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
-  // Each memory acknowledges a request that it sees held.
+  // The LUT and the histories acknowledge a request that they see held. The
+  // test memory answers with its own reply logic, which grants on arrival.
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
       .DATA_W(ENERGY_W)
@@ -254,9 +265,27 @@ module btp_apb_formal
   assign armed    = play.armed;
   assign test_ack = test_access.ack;
 `else
+  logic test_grant;
+  logic test_busy;
+
   assign playing           = playing_in;
   assign armed             = armed_in;
-  assign test_ack          = test_ack_in && test_req;
+
+  btp_mem_reply #(
+      .WORDS(TEST_WORDS)
+  ) u_test_reply (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .grant(test_grant),
+      .word (test_access.addr[WORD_IDX_W-1:0]),
+      .keep (1'b1),
+      .data ('0),
+      .busy (test_busy),
+      .ack  (test_ack),
+      .rdata()
+  );
+
+  assign test_grant        = rst_n && test_req && !test_busy;
   assign test_access.ack   = test_ack;
   assign test_access.rdata = '0;
 `endif
@@ -446,7 +475,7 @@ module btp_apb_formal
     test_prev_q <= test_req;
     raw_prev_q  <= raw_req;
     spy_prev_q  <= spy_req;
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       lut_raised_q  <= 1'b0;
       test_raised_q <= 1'b0;
       raw_raised_q  <= 1'b0;
@@ -521,8 +550,29 @@ module btp_apb_formal
   // A request still high in the setup cycle was left by a transfer that
   // presetn cut, and the new transfer may have to wait for it.
   always_ff @(posedge clk) begin
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       behind_q <= lut_req || test_req || raw_req || spy_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test-memory transfers
+  // ---------------------------------------------------------------------------
+  // An in-range test-memory address, decoded independently of the slave
+  logic test_word;
+  logic test_transfer_q;
+  logic test_access_cycle;
+  logic test_first_cycle;
+
+  assign test_word = test_window && (paddr[1:0] == 2'b00)
+                  && (paddr[2+:WORD_IDX_W] < WORD_IDX_W'(TEST_WORDS))
+                  && ({1'b0, paddr[6+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
+  assign test_access_cycle = in_access && test_transfer_q;
+  assign test_first_cycle = test_access_cycle && (access_wait_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (setup_cycle) begin
+      test_transfer_q <= test_word;
     end
   end
 
@@ -544,21 +594,15 @@ module btp_apb_formal
 `ifndef BTP_HISTORY_ACK_MAX
   `define BTP_HISTORY_ACK_MAX 14
 `endif
-`ifndef BTP_TEST_ACK_MAX
-  `define BTP_TEST_ACK_MAX 2
-`endif
   localparam int unsigned LUT_ACK_MAX = `BTP_LUT_ACK_MAX;
   localparam int unsigned HISTORY_ACK_MAX = `BTP_HISTORY_ACK_MAX;
-  localparam int unsigned TEST_ACK_MAX = `BTP_TEST_ACK_MAX;
 
   logic [WAIT_W-1:0] lut_age_q;
-  logic [WAIT_W-1:0] test_age_q;
   logic [WAIT_W-1:0] raw_age_q;
   logic [WAIT_W-1:0] spy_age_q;
 
   always_ff @(posedge clk) begin
     lut_age_q  <= (!rst_n || !lut_req || lut_ack) ? '0 : lut_age_q + 1'b1;
-    test_age_q <= (!rst_n || !test_req || test_ack) ? '0 : test_age_q + 1'b1;
     raw_age_q  <= (!rst_n || !raw_req || raw_ack) ? '0 : raw_age_q + 1'b1;
     spy_age_q  <= (!rst_n || !spy_req || spy_ack) ? '0 : spy_age_q + 1'b1;
   end
@@ -569,9 +613,6 @@ module btp_apb_formal
       assume (!lut_req || lut_ack || (lut_age_q < WAIT_W'(LUT_ACK_MAX)));
       assume (!raw_req || raw_ack || (raw_age_q < WAIT_W'(HISTORY_ACK_MAX)));
       assume (!spy_req || spy_ack || (spy_age_q < WAIT_W'(HISTORY_ACK_MAX)));
-`ifndef BTP_FORMAL_TEST_MEMORY
-      assume (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));
-`endif
     end
   end
 `endif
@@ -599,6 +640,9 @@ module btp_apb_formal
               || (access_wait_q < wait_limit));
 `endif
 `else
+      a_test_refused : assert (!test_first_cycle || (rst_n && !playing) || (pready && pslverr));
+      a_test_in_time :
+      assert (!test_access_cycle || (access_wait_q < WAIT_W'(TEST_WAIT)) || pready);
       a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
       a_ready_in_access : assert (!pready || (psel && penable));
       a_error_with_ready : assert (!pslverr || pready);
