@@ -40,6 +40,9 @@ module btp_ctrl_mem_port
   // cycles after its own access cycle, so a check in the setup cycle could
   // still let a read through to a recording history. A port that is always
   // allowed (EARLY_LAUNCH, with allowed tied high) launches in the setup cycle.
+  // A transfer held back by a request that presetn cut launches later, and
+  // allowed is checked again in that cycle, because a playback run can start
+  // in the meantime and its played reads must never meet the access.
   logic              busy_q;
   logic              check_q;
   logic              owned_q;
@@ -47,16 +50,18 @@ module btp_ctrl_mem_port
   logic              write_q;
   logic [ADDR_W-1:0] addr_q;
   logic [DATA_W-1:0] wdata_q;
+  logic              late_check;
   logic              refuse;
   logic              abort;
   logic              setup_launch;
   logic              launch;
 
-  assign refuse = busy_q && check_q && (!allowed || !rst_n);
+  assign late_check = busy_q && !check_q && !owned_q && !req_q;
+  assign refuse = (busy_q && check_q && (!allowed || !rst_n)) || (late_check && !allowed);
   assign abort = busy_q && !check_q && !rst_n;
   assign setup_launch = EARLY_LAUNCH && start;
   assign launch       = presetn && rst_n && !req_q
-                     && (setup_launch || (busy_q && !owned_q && (allowed || !check_q)));
+                     && (setup_launch || (busy_q && !owned_q && allowed));
   assign done = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
   assign error = refuse || abort;
   assign rdata = mem_rdata;
