@@ -277,7 +277,11 @@ access, and one in flight when ``rst_n`` falls, completes with PSLVERR in the
 same cycle, so ``play.running`` and ``rst_n`` reach ``pready`` and ``pslverr``
 through gates after the response register. The request is reset by ``rst_n``
 only, so a request cut by ``presetn`` still runs to its acknowledge, and the
-next access waits for it.
+next access to that memory waits for it. The waiting access launches in the
+first cycle with the old request low and checks again in that cycle whether it is
+allowed, because a playback run may have started since its first access
+cycle. A waiting access is thus the only one that can be refused after its
+first access cycle.
 
 ``STATUS.PLAYBACK`` and ``STATUS.PLAYBACK_ARMED`` are the registers
 ``play.running`` and ``play.armed`` of ingress. They are merged into the read

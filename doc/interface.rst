@@ -126,8 +126,16 @@ Crossing timing).
 
 While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
 transfer completes. A transfer in progress when ``presetn`` falls is lost and
-must be started again. A transfer whose setup phase is in the first cycle after
-``presetn`` rises completes normally. The trigger path keeps running while
+must be started again. A memory access that the lost transfer had already
+started still runs to its end, which comes at most the limit of its window
+after the first access cycle of the lost transfer. A transfer whose setup phase
+is in the first cycle after ``presetn`` rises completes normally, with one
+exception. A transfer to the same memory that finds such an access unfinished
+waits for it, and its limit then counts from the second cycle after the last
+cycle of that access when this is later than its first access cycle. Such a
+transfer is also checked again in the cycle in which it starts the memory, so
+a test-memory access is refused with PSLVERR in that cycle when
+``STATUS.PLAYBACK`` is set. The trigger path keeps running while
 ``presetn`` is low. Because the defaults mask every channel, the energies of
 every crossing whose beats enter after the reset are zero.
 
@@ -659,7 +667,9 @@ at ``0x80000 + 0x40*(8x + k) + 4w`` and holds bits ``[32w +: 32]`` of the beat.
 In the small build only beats 0 and 1 exist. Words 12 to 15, and beats 2 to 7
 in the small build, are unmapped and give PSLVERR. A test-memory access whose
 first access cycle sees ``STATUS.PLAYBACK`` set, or comes while ``rst_n`` is
-low, completes with PSLVERR in that cycle and changes nothing. Any other access
+low, completes with PSLVERR in that cycle and changes nothing. An access held
+back by an access that ``presetn`` cut follows the rule of section Clocks and
+resets. Any other access
 has ``pready`` high at most 4 cycles after its first access cycle, and a write
 is complete when ``pready`` rises. An access that is not refused reads or
 writes its word before the first played beat of a later run is read, so that

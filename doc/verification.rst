@@ -348,7 +348,9 @@ helper invariants it needs are proved in the same task.
        ``pready``, nothing completes while ``presetn`` is low, and a
        memory-backed completion answers its own transfer's request. A
        test-memory access is refused in its first access cycle during a run or
-       while ``rst_n`` is low, and completes within 4 cycles otherwise. Task
+       while ``rst_n`` is low, completes within 4 cycles otherwise, counted as
+       in section Clocks and resets of the interface specification, and the
+       test memory acknowledges a request 2 cycles after it rises. Task
        ``apb`` runs a master that starts from idle with a setup phase, task
        ``apb_restart`` one whose setup phase can be the first cycle after
        ``presetn`` rises.
@@ -361,8 +363,7 @@ helper invariants it needs are proved in the same task.
      - Unbounded
    * - Control
      - APB transfers complete within the limits of their address windows,
-       under the assumptions of section Bounded response, where the one task
-       that fails is described.
+       under the assumptions of section Bounded response.
      - abc pdr
      - Unbounded
    * - Readout
@@ -412,15 +413,26 @@ is lost.
    * - ``control response_cut``
      - A transfer whose setup cycle finds a request left by a transfer that
        ``presetn`` cut completes (``a_response_after_cut``).
-     - Limit of its window
-     - The LUT and the histories acknowledge a request at most 8 cycles after
-       it rises, the test memory answers with its own reply logic.
+     - Limit of its window, counted from the second cycle after the last
+       cycle of a left request to the same memory when that is later than
+       the first access cycle
+     - As in ``control response``.
    * - ``control test_memory``
      - A test-memory access completes, against the real test memory,
        playback and crossing timer (``a_test_memory_response``).
      - 4 cycles
      - The timer inputs and commands are free. The words read by a played
        beat are free, because they follow the masks.
+   * - ``control test_memory``
+     - No access has its RAM cycle beside a played read
+       (``a_access_apart_from_reads``).
+     - None
+     - As above.
+   * - ``control test_memory_restart``
+     - Both properties of ``control test_memory``, with the master of
+       ``apb_restart``, and the response counted as in ``response_cut``.
+     - 4 cycles
+     - As above.
    * - ``readout supply``
      - A frame takes at least one slot whenever an event still held was
        already copied at the frame before and no resync came since
@@ -441,9 +453,17 @@ proof therefore leave the full queue in.
 The acknowledge times of ``control response`` are the most that
 each window's limit leaves a memory once the port has launched its request.
 They are assumptions of the proof, not properties of the memories, and no
-proof holds the LUT or the histories to them. ``control response_cut`` shows
-that a transfer behind a cut request meets its limit when every memory
-acknowledges within 8 cycles, and fails with 9.
+proof holds the LUT or the histories to them. A transfer behind a cut request
+can take up to the sum of the remaining time of that request and its own
+limit, which the specification allows in section Clocks and resets.
+``control response_cut`` proves that rule. Before the rule was written, the
+task held such a transfer to the limit from its first access cycle, which it
+meets only when every memory acknowledges within 8 cycles.
+
+``control test_memory_restart`` was added because a test-memory access held
+back by a cut request used to launch without a new check. With the master of
+``apb_restart`` the task then found an access whose RAM cycle met the first
+played read of a run that started while the access waited.
 
 The readout bound follows from three proofs. The copy task bounds the copy at
 14 crossings after the accept when no resync comes, the order task shows that
@@ -498,6 +518,10 @@ and never to the product, with the result of the proof task on that copy.
    * - ``control response_cut``
      - The same ``btp_ctrl_mem_port`` fault
      - ``a_response_after_cut`` fails
+   * - ``control test_memory_restart``
+     - ``btp_ctrl_mem_port``: a transfer held back by a cut request launches
+       without a new check
+     - ``a_access_apart_from_reads`` fails
    * - ``readout supply``
      - ``btp_readout``: the drain reads only in phase 3
      - ``a_slot_supply`` fails

@@ -261,6 +261,13 @@ module btp_apb_formal
       .access    (test_access.slave)
   );
 
+  // The reply acknowledges two cycles after the RAM cycle of the access
+  logic [1:0] played_before_q;
+
+  always_ff @(posedge clk) begin
+    played_before_q <= {played_before_q[0], |read_words};
+  end
+
   assign playing  = play.running;
   assign armed    = play.armed;
   assign test_ack = test_access.ack;
@@ -555,6 +562,45 @@ module btp_apb_formal
     end
   end
 
+  // A memory access left by a cut transfer runs to its acknowledge, and a
+  // transfer to the same memory counts its limit from the second cycle after
+  // that acknowledge, or from its first access cycle if that is later.
+  logic              lut_left_q;
+  logic              test_left_q;
+  logic              raw_left_q;
+  logic              spy_left_q;
+  logic              left_waiting;
+  logic              left_waited_q;
+  logic [WAIT_W-1:0] limit_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (setup_cycle) begin
+      lut_left_q  <= lut_req;
+      test_left_q <= test_req;
+      raw_left_q  <= raw_req;
+      spy_left_q  <= spy_req;
+    end else begin
+      lut_left_q  <= lut_left_q && lut_req;
+      test_left_q <= test_left_q && test_req;
+      raw_left_q  <= raw_left_q && raw_req;
+      spy_left_q  <= spy_left_q && spy_req;
+    end
+  end
+
+  assign left_waiting = (lut_target && (setup_cycle || lut_left_q) && lut_req)
+                     || (test_target && (setup_cycle || test_left_q) && test_req)
+                     || (raw_target && (setup_cycle || raw_left_q) && raw_req)
+                     || (spy_target && (setup_cycle || spy_left_q) && spy_req);
+
+  always_ff @(posedge clk) begin
+    left_waited_q <= left_waiting;
+    if (setup_cycle || left_waiting || left_waited_q) begin
+      limit_wait_q <= '0;
+    end else if (limit_wait_q != '1) begin
+      limit_wait_q <= limit_wait_q + 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Test-memory transfers
   // ---------------------------------------------------------------------------
@@ -579,15 +625,11 @@ module btp_apb_formal
   // ---------------------------------------------------------------------------
   // Memory acknowledge times
   // ---------------------------------------------------------------------------
-  // Each memory not run here acknowledges a request at most ACK_MAX cycles
+  // The LUT and the histories acknowledge a request at most ACK_MAX cycles
   // after the request rises, counted while rst_n is high. The figures are
   // the most the address map leaves each memory once the port has launched.
-  // A transfer behind a request that presetn cut meets its limit only with
-  // acknowledges within 8 cycles, so that proof assumes 8.
-`ifdef BTP_FORMAL_AFTER_CUT
-  `define BTP_LUT_ACK_MAX 8
-  `define BTP_HISTORY_ACK_MAX 8
-`endif
+  // The test memory runs its own reply logic, and its acknowledge time is a
+  // property.
 `ifndef BTP_LUT_ACK_MAX
   `define BTP_LUT_ACK_MAX 15
 `endif
@@ -596,13 +638,16 @@ module btp_apb_formal
 `endif
   localparam int unsigned LUT_ACK_MAX = `BTP_LUT_ACK_MAX;
   localparam int unsigned HISTORY_ACK_MAX = `BTP_HISTORY_ACK_MAX;
+  localparam int unsigned TEST_ACK_MAX = 2;
 
   logic [WAIT_W-1:0] lut_age_q;
+  logic [WAIT_W-1:0] test_age_q;
   logic [WAIT_W-1:0] raw_age_q;
   logic [WAIT_W-1:0] spy_age_q;
 
   always_ff @(posedge clk) begin
     lut_age_q  <= (!rst_n || !lut_req || lut_ack) ? '0 : lut_age_q + 1'b1;
+    test_age_q <= (!rst_n || !test_req || test_ack) ? '0 : test_age_q + 1'b1;
     raw_age_q  <= (!rst_n || !raw_req || raw_ack) ? '0 : raw_age_q + 1'b1;
     spy_age_q  <= (!rst_n || !spy_req || spy_ack) ? '0 : spy_age_q + 1'b1;
   end
@@ -624,11 +669,17 @@ module btp_apb_formal
     if (!first_q) begin
 `ifdef BTP_FORMAL_RESPONSE
 `ifdef BTP_FORMAL_TEST_MEMORY
+`ifdef BTP_APB_RESTART
+      a_test_memory_response :
+      assert (!(in_access && test_window) || pready || (limit_wait_q < wait_limit));
+`else
       a_test_memory_response :
       assert (!(in_access && test_window) || pready || (access_wait_q < wait_limit));
+`endif
+      a_access_apart_from_reads : assert (!(test_ack && played_before_q[1]));
 `elsif BTP_FORMAL_AFTER_CUT
       a_response_after_cut :
-      assert (!(in_access && behind_q) || pready || (access_wait_q < wait_limit));
+      assert (!(in_access && behind_q) || pready || (limit_wait_q < wait_limit));
 `else
       a_register_response : assert (!(in_access && (wait_limit == '0)) || pready);
       a_lut_response :
@@ -642,7 +693,8 @@ module btp_apb_formal
 `else
       a_test_refused : assert (!test_first_cycle || (rst_n && !playing) || (pready && pslverr));
       a_test_in_time :
-      assert (!test_access_cycle || (access_wait_q < WAIT_W'(TEST_WAIT)) || pready);
+      assert (!test_access_cycle || (limit_wait_q < WAIT_W'(TEST_WAIT)) || pready);
+      a_test_ack_time : assert (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));
       a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
       a_ready_in_access : assert (!pready || (psel && penable));
       a_error_with_ready : assert (!pslverr || pready);

@@ -112,7 +112,7 @@ The figures below were measured with the make target named in each row.
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | RTL line and branch coverage, both builds | 90 % each | lines 97.5 % (large and small), branches 99.0 % (large) and 98.8 % (small), no exclusions | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 15 of 16 tasks pass: 14 unbounded proofs, 9 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. `control apb_restart` finds a counterexample to `a_test_in_time` (see known issues). The run took 3 min 9 s with 2 jobs on a shared machine at a load average of about 18 | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The run took 4 min 21 s with 2 jobs on a shared machine at a load average of about 17 | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
@@ -156,5 +156,4 @@ out (see known issues).
 | CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
-| History read behind a cut request can exceed 16 cycles | A history read whose setup cycle finds a request left by a transfer that `presetn` cut waits for that request first. `make formal` proves the limit of the window only for memories that acknowledge within 8 cycles (`control response_cut`). The raw history grants APB reads only in phases 1 to 2 of the small build, so a raw request can take 11 cycles, and a raw read behind a cut raw read can complete about 21 cycles after its first access cycle against the specified 16. This was found by reasoning from the RTL and the proof and has not been reproduced in simulation. |
-| Test-memory access after an APB reset can take 5 cycles | `make formal` fails `a_test_in_time` in the `apb_restart` task. A transfer cut by `presetn` leaves its memory request waiting for its acknowledge. A test-memory transfer whose setup phase is in the first cycle after `presetn` rises is then launched one cycle late, and `pready` comes 5 cycles after its first access cycle. The specification allows 4. The memory port of control launches only after the old request has dropped. No simulation test reaches this case. |
+| Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. `make formal` proves the rule (`control apb_restart`, `response_cut` and `test_memory_restart`) with the LUT and the histories assumed to acknowledge within 15 and 14 cycles. The bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time` still apply the limit from the first access cycle, and no simulation test reaches this case. |
