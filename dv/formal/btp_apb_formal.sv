@@ -13,7 +13,6 @@ module btp_apb_formal
     input logic [ APB_ADDR_W-1:0] paddr_in,
     input logic [ APB_DATA_W-1:0] pwdata_in,
     input logic                   lut_ack_in,
-    input logic                   test_ack_in,
     input logic                   raw_ack_in,
     input logic                   spy_ack_in,
     input logic                   raw_frozen_in,
@@ -57,11 +56,20 @@ module btp_apb_formal
   // APB master
   // ---------------------------------------------------------------------------
   // The master holds address, direction and data through a transfer and loses
-  // the transfer when presetn falls.
+  // the transfer when presetn falls. With BTP_APB_RESTART a transfer from idle
+  // has its setup phase in the cycle of start_in, so that it can start in the
+  // first cycle after presetn rises.
+`ifdef BTP_APB_RESTART
+  localparam bit SETUP_FROM_IDLE = 1'b1;
+`else
+  localparam bit SETUP_FROM_IDLE = 1'b0;
+`endif
+
   bus_state_e                  state_q;
   logic       [APB_ADDR_W-1:0] paddr_q;
   logic                        pwrite_q;
   logic       [APB_DATA_W-1:0] pwdata_q;
+  logic                        setup_cycle;
   logic                        psel;
   logic                        penable;
   logic                        pwrite;
@@ -72,11 +80,13 @@ module btp_apb_formal
   logic                        pslverr;
   logic                        completion;
 
-  assign psel       = (state_q != BUS_IDLE);
+  assign setup_cycle = (state_q == BUS_SETUP)
+                    || (SETUP_FROM_IDLE && (state_q == BUS_IDLE) && start_in);
+  assign psel       = (state_q == BUS_ACCESS) || setup_cycle;
   assign penable    = (state_q == BUS_ACCESS);
-  assign pwrite     = (state_q == BUS_SETUP) ? pwrite_in : pwrite_q;
-  assign paddr      = (state_q == BUS_SETUP) ? paddr_in : paddr_q;
-  assign pwdata     = (state_q == BUS_SETUP) ? pwdata_in : pwdata_q;
+  assign pwrite     = setup_cycle ? pwrite_in : pwrite_q;
+  assign paddr      = setup_cycle ? paddr_in : paddr_q;
+  assign pwdata     = setup_cycle ? pwdata_in : pwdata_q;
   assign completion = psel && penable && pready;
 
   always_ff @(posedge clk) begin
@@ -84,7 +94,7 @@ module btp_apb_formal
       state_q <= BUS_IDLE;
     end else begin
       case (state_q)
-        BUS_IDLE:  state_q <= start_in ? BUS_SETUP : BUS_IDLE;
+        BUS_IDLE:  state_q <= !start_in ? BUS_IDLE : (SETUP_FROM_IDLE ? BUS_ACCESS : BUS_SETUP);
         BUS_SETUP: state_q <= BUS_ACCESS;
         default:   state_q <= !pready ? BUS_ACCESS : (start_in ? BUS_SETUP : BUS_IDLE);
       endcase
@@ -92,7 +102,7 @@ module btp_apb_formal
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       paddr_q  <= paddr_in;
       pwrite_q <= pwrite_in;
       pwdata_q <= pwdata_in;
@@ -102,7 +112,8 @@ module btp_apb_formal
   // ---------------------------------------------------------------------------
   // Memory ports
   // ---------------------------------------------------------------------------
-  // Each memory acknowledges a request that it sees held.
+  // The LUT and the histories acknowledge a request that they see held. The
+  // test memory answers with its own reply logic, which grants on arrival.
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
       .DATA_W(ENERGY_W)
@@ -250,13 +261,38 @@ module btp_apb_formal
       .access    (test_access.slave)
   );
 
+  // The reply acknowledges two cycles after the RAM cycle of the access
+  logic [1:0] played_before_q;
+
+  always_ff @(posedge clk) begin
+    played_before_q <= {played_before_q[0], |read_words};
+  end
+
   assign playing  = play.running;
   assign armed    = play.armed;
   assign test_ack = test_access.ack;
 `else
+  logic test_grant;
+  logic test_busy;
+
   assign playing           = playing_in;
   assign armed             = armed_in;
-  assign test_ack          = test_ack_in && test_req;
+
+  btp_mem_reply #(
+      .WORDS(TEST_WORDS)
+  ) u_test_reply (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .grant(test_grant),
+      .word (test_access.addr[WORD_IDX_W-1:0]),
+      .keep (1'b1),
+      .data ('0),
+      .busy (test_busy),
+      .ack  (test_ack),
+      .rdata()
+  );
+
+  assign test_grant        = rst_n && test_req && !test_busy;
   assign test_access.ack   = test_ack;
   assign test_access.rdata = '0;
 `endif
@@ -446,7 +482,7 @@ module btp_apb_formal
     test_prev_q <= test_req;
     raw_prev_q  <= raw_req;
     spy_prev_q  <= spy_req;
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       lut_raised_q  <= 1'b0;
       test_raised_q <= 1'b0;
       raw_raised_q  <= 1'b0;
@@ -521,35 +557,88 @@ module btp_apb_formal
   // A request still high in the setup cycle was left by a transfer that
   // presetn cut, and the new transfer may have to wait for it.
   always_ff @(posedge clk) begin
-    if (state_q == BUS_SETUP) begin
+    if (setup_cycle) begin
       behind_q <= lut_req || test_req || raw_req || spy_req;
+    end
+  end
+
+  // A memory access left by a cut transfer runs to its acknowledge, and a
+  // transfer to the same memory counts its limit from the second cycle after
+  // that acknowledge, or from its first access cycle if that is later.
+  logic              lut_left_q;
+  logic              test_left_q;
+  logic              raw_left_q;
+  logic              spy_left_q;
+  logic              left_waiting;
+  logic              left_waited_q;
+  logic [WAIT_W-1:0] limit_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (setup_cycle) begin
+      lut_left_q  <= lut_req;
+      test_left_q <= test_req;
+      raw_left_q  <= raw_req;
+      spy_left_q  <= spy_req;
+    end else begin
+      lut_left_q  <= lut_left_q && lut_req;
+      test_left_q <= test_left_q && test_req;
+      raw_left_q  <= raw_left_q && raw_req;
+      spy_left_q  <= spy_left_q && spy_req;
+    end
+  end
+
+  assign left_waiting = (lut_target && (setup_cycle || lut_left_q) && lut_req)
+                     || (test_target && (setup_cycle || test_left_q) && test_req)
+                     || (raw_target && (setup_cycle || raw_left_q) && raw_req)
+                     || (spy_target && (setup_cycle || spy_left_q) && spy_req);
+
+  always_ff @(posedge clk) begin
+    left_waited_q <= left_waiting;
+    if (setup_cycle || left_waiting || left_waited_q) begin
+      limit_wait_q <= '0;
+    end else if (limit_wait_q != '1) begin
+      limit_wait_q <= limit_wait_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test-memory transfers
+  // ---------------------------------------------------------------------------
+  // An in-range test-memory address, decoded independently of the slave
+  logic test_word;
+  logic test_transfer_q;
+  logic test_access_cycle;
+  logic test_first_cycle;
+
+  assign test_word = test_window && (paddr[1:0] == 2'b00)
+                  && (paddr[2+:WORD_IDX_W] < WORD_IDX_W'(TEST_WORDS))
+                  && ({1'b0, paddr[6+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
+  assign test_access_cycle = in_access && test_transfer_q;
+  assign test_first_cycle = test_access_cycle && (access_wait_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (setup_cycle) begin
+      test_transfer_q <= test_word;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Memory acknowledge times
   // ---------------------------------------------------------------------------
-  // Each memory not run here acknowledges a request at most ACK_MAX cycles
+  // The LUT and the histories acknowledge a request at most ACK_MAX cycles
   // after the request rises, counted while rst_n is high. The figures are
   // the most the address map leaves each memory once the port has launched.
-  // A transfer behind a request that presetn cut meets its limit only with
-  // acknowledges within 8 cycles, so that proof assumes 8.
-`ifdef BTP_FORMAL_AFTER_CUT
-  `define BTP_LUT_ACK_MAX 8
-  `define BTP_HISTORY_ACK_MAX 8
-`endif
+  // The test memory runs its own reply logic, and its acknowledge time is a
+  // property.
 `ifndef BTP_LUT_ACK_MAX
   `define BTP_LUT_ACK_MAX 15
 `endif
 `ifndef BTP_HISTORY_ACK_MAX
   `define BTP_HISTORY_ACK_MAX 14
 `endif
-`ifndef BTP_TEST_ACK_MAX
-  `define BTP_TEST_ACK_MAX 2
-`endif
   localparam int unsigned LUT_ACK_MAX = `BTP_LUT_ACK_MAX;
   localparam int unsigned HISTORY_ACK_MAX = `BTP_HISTORY_ACK_MAX;
-  localparam int unsigned TEST_ACK_MAX = `BTP_TEST_ACK_MAX;
+  localparam int unsigned TEST_ACK_MAX = 2;
 
   logic [WAIT_W-1:0] lut_age_q;
   logic [WAIT_W-1:0] test_age_q;
@@ -569,9 +658,6 @@ module btp_apb_formal
       assume (!lut_req || lut_ack || (lut_age_q < WAIT_W'(LUT_ACK_MAX)));
       assume (!raw_req || raw_ack || (raw_age_q < WAIT_W'(HISTORY_ACK_MAX)));
       assume (!spy_req || spy_ack || (spy_age_q < WAIT_W'(HISTORY_ACK_MAX)));
-`ifndef BTP_FORMAL_TEST_MEMORY
-      assume (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));
-`endif
     end
   end
 `endif
@@ -583,11 +669,17 @@ module btp_apb_formal
     if (!first_q) begin
 `ifdef BTP_FORMAL_RESPONSE
 `ifdef BTP_FORMAL_TEST_MEMORY
+`ifdef BTP_APB_RESTART
+      a_test_memory_response :
+      assert (!(in_access && test_window) || pready || (limit_wait_q < wait_limit));
+`else
       a_test_memory_response :
       assert (!(in_access && test_window) || pready || (access_wait_q < wait_limit));
+`endif
+      a_access_apart_from_reads : assert (!(test_ack && played_before_q[1]));
 `elsif BTP_FORMAL_AFTER_CUT
       a_response_after_cut :
-      assert (!(in_access && behind_q) || pready || (access_wait_q < wait_limit));
+      assert (!(in_access && behind_q) || pready || (limit_wait_q < wait_limit));
 `else
       a_register_response : assert (!(in_access && (wait_limit == '0)) || pready);
       a_lut_response :
@@ -599,6 +691,10 @@ module btp_apb_formal
               || (access_wait_q < wait_limit));
 `endif
 `else
+      a_test_refused : assert (!test_first_cycle || (rst_n && !playing) || (pready && pslverr));
+      a_test_in_time :
+      assert (!test_access_cycle || (limit_wait_q < WAIT_W'(TEST_WAIT)) || pready);
+      a_test_ack_time : assert (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));
       a_quiet_in_reset : assert (presetn || (!pready && !pslverr && (prdata == '0)));
       a_ready_in_access : assert (!pready || (psel && penable));
       a_error_with_ready : assert (!pslverr || pready);
