@@ -76,9 +76,12 @@ module btp_test_memory
 
     assign access_hit = access_grant && access_words[word];
 
+    // The small build's 2,048-bit words go on macros too, because as flops
+    // they were about 40 % of its cells and were clocked on every played read.
     btp_sram_sp #(
-        .DEPTH(DEPTH),
-        .WIDTH(APB_DATA_W)
+        .DEPTH      (DEPTH),
+        .WIDTH      (APB_DATA_W),
+        .FORCE_MACRO(1'b1)
     ) u_ram (
         .clk       (clk),
         .chip_en   (read_words[word] || access_hit),

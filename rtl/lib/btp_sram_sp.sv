@@ -3,9 +3,13 @@
 // =============================================================================
 
 module btp_sram_sp #(
-    parameter  int unsigned DEPTH  = 1024,
-    parameter  int unsigned WIDTH  = 8,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH       = 1024,
+    parameter  int unsigned WIDTH       = 8,
+    // Read only with BTP_ASAP7, where the macros exist
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  bit          FORCE_MACRO = 1'b0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              chip_en,
@@ -28,7 +32,8 @@ module btp_sram_sp #(
   localparam int unsigned TILE_WIDTH = (MACRO == 0) ? 8 : ((MACRO == 1) ? 64 :
                                        ((MACRO == 3) ? 32 : 39));
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
-  localparam bit USE_MACROS = (DEPTH * WIDTH > 4096);
+  // Arrays up to 4,096 bits are flops unless FORCE_MACRO puts them on a macro
+  localparam bit USE_MACROS = FORCE_MACRO || (DEPTH * WIDTH > 4096);
 
   if (USE_MACROS) begin : g_macro
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
