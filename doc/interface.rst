@@ -639,8 +639,9 @@ A write with both ``START`` and ``ARM`` set starts a run and arms playback for
 a later test pulse. When a ``START`` write with access cycle ``T(t)`` and the
 test pulse of crossing ``t`` start a run together, the run starts as for the
 test pulse. ``PLAYBACK_CFG`` is taken in the access cycle of the
-``START`` write, or in cycle ``T(t)`` for a run started by a test pulse, and a
-write to it with its access cycle at or before that cycle applies to the run.
+``START`` write, or in cycle ``T(t)`` for a run started by a test pulse, from
+the value the register holds in that cycle. A write to it applies to the run
+when its access cycle comes before that cycle.
 
 A write of 1 to ``PLAYBACK_CMD.STOP`` with access cycle ``c`` clears
 ``STATUS.PLAYBACK_ARMED`` and ends a run, whether it is playing or has been
@@ -834,7 +835,7 @@ before the cycle given.
    ORBIT_LEN, BCR_OFFSET                       ``T(n) - 1``
    PLAYBACK_CMD (START, STOP)                  ``T(n) - 2``
    PLAYBACK_CMD (ARM, for a test pulse)        ``T(t)``
-   PLAYBACK_CFG                                START access cycle, or ``T(t)``
+   PLAYBACK_CFG                                START access cycle - 2, or ``T(t) - 1``
    ==========================================  ==================================
 
 Configuration protection
