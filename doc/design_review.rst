@@ -194,8 +194,8 @@ the specification. It found the cases of the following table.
      - Serious
      - A STOP also ends a run that has started and not yet played. A STOP at
        or before the pulse cycle keeps the pulse from starting a run.
-     - The reference model follows the rule, but no test writes a STOP in
-       those cycles yet. The ingress checker holds the run rules.
+     - ``playback_edges`` (a STOP in every cycle from ``T(t) - 3`` to
+       ``T(t) + 10``, with the status read around the run)
    * - 19
      - A test pulse in the first crossing after a run, and a START meeting a
        pulse, had no stated outcome.
@@ -210,15 +210,17 @@ the specification. It found the cases of the following table.
      - Moderate
      - The length and loop bit are taken in the START access cycle, or in the
        cycle of the test pulse.
-     - The reference model follows the rule, but no test writes
-       ``PLAYBACK_CFG`` next to a start yet.
+     - ``playback_edges`` (``PLAYBACK_CFG`` two cycles from a START, and from
+       ``T(t) - 2`` to ``T(t) + 2`` for a test pulse). It fails on a write in
+       cycle ``T(t)``, which the run does not take (see the known issues).
    * - 21
      - A ``PLAYBACK_CMD`` write during a core reset was accepted while the
        logic behind it was in reset.
      - Serious
      - The write completes with PSLVERR and changes nothing.
-     - The control checker (``a_play_command_in_reset``). No test writes
-       ``PLAYBACK_CMD`` during a core reset yet.
+     - ``playback_edges`` (writes in the first, a middle and the last cycle
+       of a core reset), and the control checker
+       (``a_play_command_in_reset``)
    * - 22
      - A test-memory access in flight when ``rst_n`` fell, and a refused
        access, had no stated completion.
@@ -234,7 +236,11 @@ the specification. It found the cases of the following table.
      - Moderate
      - The order of that write and the read is free. A read admitted then can
        wait for the played beats (see the known issues).
-     - Not covered by a test. The ingress checker holds the handshake rules.
+     - ``playback_edges`` (reads and writes from ``T(t) - 2`` to
+       ``T(t) + 3``, re-lock 1, 2, 5 and 10 cycles after the pulse), and the
+       ingress checker for the handshake rules. The test fails on the access
+       time and on the word played after a write in ``T(t)`` (see the known
+       issues).
    * - 24
      - A re-lock that cut a played crossing short left the fate of its
        remaining beats unstated.
