@@ -153,9 +153,9 @@ out (see known issues).
 | Synthesis and netlist figures predate playback | `make synth` (both builds), `make test-asap7`, `make netlist-x` and `make netlist-test` ran on the RTL before the test memory, the playback logic and the slice-gated input register were added. The cell counts leave them out, and none of the netlist checks has run on them. |
 | Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
-| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. `playback_edges` fails on it in the small build: 5 and 6 cycles after a read in `T(t) + 1` with the re-lock 1 and 2 cycles after the pulse, and 6 cycles after a read in `T(t)` with the re-lock 1 cycle after. |
-| Test-memory write in the pulse cycle of a re-locking start played with the old word | With the re-lock 1 cycle after the pulse, a write admitted in `T(t)` leaves the first played beat with the old word. The specification frees the order only for a write admitted in `T(t) + 1`. `playback_edges` fails on it in the small build. |
-| `PLAYBACK_CFG` written in the pulse cycle not taken | A `PLAYBACK_CFG` write with its access cycle in `T(t)` does not apply to the run that the pulse of crossing `t` starts, which keeps the settings held before. The specification takes the settings in `T(t)`. `playback_edges` fails on it in the small build, in both directions (once to loop and loop to once). |
+| Test-memory read at a re-locking start can exceed 4 cycles | When a test pulse starts a run with a re-locking crossing that begins one or two cycles after the pulse, a test-memory read admitted in the cycle after the pulse waits for the played beats, so `pready` can come up to 12 cycles after its first access cycle. The specification allows 4. `playback_edges` fails on it: after a read in `T(t) + 1` with the re-lock 1 and 2 cycles after the pulse, and after a read in `T(t)` with the re-lock 1 cycle after, `pready` came 5 to 6 cycles later in the small build and 11 to 12 in the large build. |
+| Test-memory write in the pulse cycle of a re-locking start played with the old word | With the re-lock 1 cycle after the pulse, a write admitted in `T(t)` leaves the first played beat with the old word. The specification frees the order only for a write admitted in `T(t) + 1`. `playback_edges` fails on it in both builds. |
+| `PLAYBACK_CFG` written in the pulse cycle not taken | A `PLAYBACK_CFG` write with its access cycle in `T(t)` does not apply to the run that the pulse of crossing `t` starts, which keeps the settings held before. The specification takes the settings in `T(t)`. `playback_edges` fails on it in both builds, in both directions (once to loop and loop to once). |
 | Parked test-memory write not reached at the top level | A test-memory write that meets a played read is parked for one word and written later. Only a unit bench outside the repository reached it. |
 | CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
