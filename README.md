@@ -66,7 +66,7 @@ Icarus Verilog.
 | `make mutants` | Each one-line RTL fault of `dv/mutants.tsv` against its tests (small build and unit testbenches first), or its eqy proof |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
-| `make test-asap7` | `smoke` and `raw_freeze` in both builds with `BTP_ASAP7`, on the macro models |
+| `make test-asap7` | `smoke`, `raw_freeze` and `playback` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
@@ -114,44 +114,57 @@ The figures below were measured with the make target named in each row.
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
 | Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The run took 4 min 21 s with 2 jobs on a shared machine at a load average of about 17 | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
-| Setup slack before placement, data pins, large build, 440 MHz | not negative | +377 ps at the slow corner | `make synth` |
+| Setup slack before placement, data pins, large build, 440 MHz | not negative | +375.2 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
-| Cells and macros, large build after synthesis | | 548,912 cells and 151 fakeram macros (control 269,482, FIR 136,209, ingress 51,167, readout 28,053, peak 25,132, history 23,525, framer 15,180), before playback was added | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke` and `raw_freeze` pass in both builds, before playback was added | `make test-asap7` |
-| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes, 319 cycles checked | `make netlist-x` |
-| Gate-level tests, synthesized small netlist, platform cell models | pass | `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
+| Cells and macros, large build after synthesis | | 559,642 cells and 163 fakeram macros (control 276,247, FIR 136,112, ingress 54,887 with 12 macros, readout 28,224 with 6, peak 25,251 with 128, history 23,896 with 17, framer 14,861) | `make synth` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. Run before the small build's test memory moved to macros | `make test-asap7` |
+| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds, 319 cycles checked | `make netlist-x` |
+| Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +646.3 ps at the slow corner, hold +12.6 ps | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 179,491 cells and 51 fakeram macros (control 71,453, FIR 35,950, readout 28,238, history 15,225, ingress 14,464, peak 8,183, framer 5,814) | `make synth BTP_BUILD=small` |
-| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured | `make power` |
+| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured (see known issues) | `make power` |
 
 ## Layout
 
-The large build is about 550,000 cells, and the small build about 171,000, so
-the stock OpenROAD flow lays out the block unit by unit, from one
-`syn/config.mk` and one `syn/constraint.sdc` at 440 MHz. A unit with interface
-ports gets a wrapper with flat ports in `syn/pnr/`. Port delays are taken from
-the clock at one register of the unit, because the flops on the other side of
-the ports sit on the same clock tree. The units laid out are given in the
+The large build is about 560,000 cells, so the stock OpenROAD flow lays out the
+block unit by unit, from one `syn/config.mk` and one `syn/constraint.sdc` at
+440 MHz. A unit with interface ports gets a wrapper with flat ports in
+`syn/pnr/`. Port delays are taken from the clock at one register of the unit,
+because the flops on the other side of the ports sit on the same clock tree.
+`make pnr` runs the units of `PNR_UNITS` one after the other (`make -j` runs
+several, each flow serial). The units that completed a layout are given in the
 following table, with slack in ps at the slow (WC) and fast (BC) corners.
 
 | Unit laid out | Build | Cells | Macros | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `btp_fir_engine`, one of the twelve engines | large | 8,489 | 0 | 0 | 0 | +1041.3 / +1666.2 | +20.8 / +19.1 | `make pnr PNR_UNIT=fir_engine` |
-| `btp_xing_timer`, the crossing timer of control | large | 1,514 | 0 | 0 | 0 | +517.3 / +950.0 | +44.4 / +34.1 | `make pnr PNR_UNIT=xing_timer` |
+| `btp_xing_timer`, the crossing timer of control | large | 1,461 | 0 | 0 | 0 | +630.4 / +998.6 | +47.9 / +33.9 | `make pnr PNR_UNIT=xing_timer` |
 
-The framer, history, peak, readout and ingress (small build) have wrappers but
-no completed layout, and the rest of control and of the FIR array is not laid
-out (see known issues).
+The other units did not complete a layout. Their best figures are given in the
+following table.
+
+| Unit | Build | Cells | Furthest step and best figure |
+|---|---|---|---|
+| framer | large | 14,864 | Second attempt stopped in the second detailed-routing pass after 3 hours on a loaded machine. Global route estimated +937 ps of setup slack, and the first routing pass left 6,481 violations. That wrapper still tied the header's playback flag to zero, which is now a port. |
+| history | large | 24,140, 17 macros | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). With the clock-tree settings now in `syn/config.mk` the next attempt passed it with 3,156 hold buffers, worst hold +17.4 ps at BC (estimated parasitics), and global route gave +19.6 ps of setup slack at WC. Stopped at the start of detailed routing. These runs used the raw history before its read reply moved into `btp_mem_reply`. |
+| readout | large | 28,205, 6 macros | Clock-tree synthesis closed hold with 1,351 buffers, global route gave +240.8 ps of setup slack. Stopped at the start of detailed routing. |
+| peak | large | 25,111, 128 macros | The first attempt failed at the power grid (the 512x8 macros are narrower than the M5 strap pitch, fixed by `syn/pnr/btp_pdn.tcl`), and the second failed detailed placement with 292 cells between the macros at 40 % utilization. Left out of `PNR_UNITS`. |
+| ingress | small | | The first attempt failed on an out-of-date wrapper, since fixed. The second was stopped in synthesis for lack of memory. |
+| `btp_status_regs`, `btp_ctrl_windows` | large | 1,024 (windows) | Not started for lack of time. |
+| `btp_ctrl_regs` | large | 245,423 | Not laid out: 128 triplicated coefficient registers of 949 cells each, far past one run here. |
+| `btp_ctrl_apb` | large | 24,776 | Not laid out: about 11,700 ports, because it reads back the whole voted configuration. |
+| FIR array apart from the engines | large | about 34,000 | Not a module of its own. The small build's whole array (35,336 cells) would fit a run but was not started. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 549,000-cell netlist was stopped by the out-of-memory killer on the 24 GB machine it shared with other jobs, so there is no activity and no figure. This is the third attempt without a figure. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
-| Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` were laid out, and both meet every criterion. The framer reached detailed routing once and was stopped. The history failed clock-tree synthesis with an earlier SDC (hold on 3,830 endpoints, maximum buffer count reached), and neither has been rerun with the final SDC. Peak, readout and the small-build ingress were not run. The large control (269,000 cells) and FIR array (136,000) were not cut further. |
-| Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Placement adds hold buffers, but no history layout has shown it. |
-| Synthesis and netlist figures predate playback | `make synth` (both builds), `make test-asap7`, `make netlist-x` and `make netlist-test` ran on the RTL before the test memory, the playback logic and the slice-gated input register were added. The cell counts leave them out, and none of the netlist checks has run on them. |
-| Netlist tests run on the small build only | The Verilator build of the large netlist ran out of memory on the 24 GB machine it shared with other jobs, so `smoke` and the TMR upset test ran on the small build's netlist only. The small netlist build takes about 38 minutes and 3.5 GB, too long for CI. |
+| Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 560,000-cell netlist needs about 14 GB free, which the shared 24 GB machine never had, so there is no activity and no figure. This is the fourth attempt without a figure. The scripts were checked on a three-cell netlist, where they annotated every net and flop output and failed on a SAIF under the wrong scope. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
+| Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and ingress, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
+| Macro clock skew in the history layout | `btp_sram_sp` has one clock gate per row of macros, and a history row of 7 to 10 macros spreads across the die, so the gated clock reached the macros about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. The history run sets tighter clock-tree clusters in `syn/config.mk`, which closed hold before routing. A gate per macro would remove the cause in the RTL. |
+| Spy history setup margin | After global route the tightest history path, from `spy_we` through the 240-bit any-nonzero OR of a spy word into its clock-gate enable, had +19.6 ps at WC. It may turn negative once routed. |
+| Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
+| Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. A build of the current small netlist was stopped after 48 minutes at 3.3 GB for lack of memory, and the large netlist build never had the 14 GB it needs. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
 | CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
