@@ -37,7 +37,9 @@ listed in the following table.
    Wrapper                Function
    =====================  =============================================================
    ``btp_sram_sp``        One-port RAM. Behavioural model in simulation. Arrays above
-                          4,096 bits map to ASAP7 fakeram macros for synthesis.
+                          4,096 bits map to ASAP7 fakeram macros for synthesis, and so
+                          do smaller ones with ``FORCE_MACRO`` (the small build's test
+                          memory, which is read in most cycles of a run).
    ``btp_regfile``        1R1W flop array, each row clock-gated by its write enable
    ``btp_clock_gate``     Latch-based clock gate, ICG cell for synthesis
    ``btp_tmr_reg``        Three copies, majority voter, scrub and mismatch flag
