@@ -172,8 +172,9 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_playback_command_in_reset``
      - 21
    * - Test memory: reads and writes from ``T(t) - 2`` to ``T(t) + 3`` of a
-       test pulse whose run starts with a re-locking crossing 1, 2, 5 and 10
-       cycles later, and a write that meets the first played beat
+       test pulse followed by a re-locking strobe 1, 2, 5 and 10 cycles later.
+       The run starts with the re-locking crossing, or with the next one for
+       a strobe 1 or 2 cycles after the pulse, and plays every word written
      - ``playback_edges``
      - ``cov_test_access_relock_pulse``, ``cov_test_write_relock_pulse``
      - 23

@@ -203,7 +203,6 @@ package btp_raw_model_pkg;
     logic            [ENERGY_W-1:0] spy_energy  [NUM_CHANNELS];
     bit                             spy_care    [NUM_CHANNELS];
     bit                             spy_done;
-    bit                             unsure      [       BEATS];
 
     function new(longint unsigned start, longint number_seq, int unsigned num);
       t0 = start;
@@ -216,7 +215,6 @@ package btp_raw_model_pkg;
       foreach (word[k]) begin
         word[k] = '0;
         written[k] = 0;
-        unsure[k] = 0;
       end
     endfunction
   endclass
@@ -1012,7 +1010,6 @@ package btp_raw_model_pkg;
       end
       recorded = 1;
       word = x.written[k] ? x.word[k] : '0;
-      if (x.unsure[k]) word_care = 0;
     endfunction
 
     function btp_raw_slot_t expected_header(btp_raw_event e);
@@ -1363,14 +1360,6 @@ package btp_raw_model_pkg;
 
     function bit raw_unfreeze_held();
       return raw_unfreezing;
-    endfunction
-
-    // Beat k of the crossing just taken may hold either of two words, so its
-    // history and event copies are not compared
-    function void unsure_beat(int unsigned k);
-      if (current == null || k >= BEATS) return;
-      current.unsure[k] = 1;
-      ring_care[ring_pos(current.seq)][k] = 0;
     endfunction
 
     // Predicted raw history word over APB, for tests that read back

@@ -104,6 +104,7 @@ package btp_ref_pkg;
   localparam int unsigned PLAY_CMD_LEAD = 2;
   localparam int unsigned START_STATUS_LEAD = 2;
   localparam int unsigned PULSE_STATUS_LEAD = 2;
+  localparam int unsigned PULSE_START_LEAD = 3;
 
   typedef enum {
     REG_NONE,
@@ -501,18 +502,12 @@ package btp_ref_pkg;
     btp_ref_xing current_xing;
     btp_raw_timeline st_playback;
     btp_raw_timeline st_armed;
-    longint unsigned pulse_cycle;
-    bit pulse_run;
-    longint unsigned relock_t0;
-    longint unsigned run_first_t0;
     bit tm_early;
     longint unsigned tm_first;
     reg_decode_t tm_target;
     logic [31:0] tm_old;
-    bit tm_old_known;
-    logic [31:0] tm_new;
-    bit unsure_beat;
-    int unsigned unsure_k;
+    int unsigned cfg_xings_held;
+    bit cfg_loop_held;
     longint unsigned runs_started;
     longint unsigned played_xings;
 
@@ -576,14 +571,10 @@ package btp_ref_pkg;
       end
       st_playback = new(0);
       st_armed = new(0);
-      pulse_cycle = 0;
-      pulse_run = 0;
-      relock_t0 = 0;
-      run_first_t0 = 0;
       tm_early = 0;
       tm_first = 0;
-      unsure_beat = 0;
-      unsure_k = 0;
+      cfg_xings_held = 0;
+      cfg_loop_held = 0;
       runs_started = 0;
       played_xings = 0;
       play_state = PLAY_IDLE;
@@ -741,8 +732,10 @@ package btp_ref_pkg;
       now = cycle;
       rst_history[cycle] = in.rst_n;
       if (rst_history.size() > 64) rst_history.delete(cycle - 64);
-      orbit_before  = orbit_len;
-      offset_before = bcr_offset;
+      orbit_before   = orbit_len;
+      offset_before  = bcr_offset;
+      cfg_xings_held = play_xings;
+      cfg_loop_held  = play_loop;
 
       // APB
       if (in.apb_setup) begin
@@ -778,7 +771,6 @@ package btp_ref_pkg;
 
       if (apb_open && apb_open_write && cycle == apb_setup_cycle + 1) test_write_admit(cycle);
       step_timer(cycle, in, orbit_before, offset_before);
-      unsure_beat = 0;
       beat_in = played_beat(cycle, in);
       foreach (xings[i]) step_xing(cycle, xings[i], beat_in);
       retire_xings(cycle);
@@ -786,7 +778,6 @@ package btp_ref_pkg;
       raw_facts.mask = mask;
       if (RAW_PATH_BUILT) begin
         raw.step(cycle, beat_in, raw_facts);
-        if (unsure_beat) raw.unsure_beat(unsure_k);
       end
     endfunction
 
@@ -797,26 +788,13 @@ package btp_ref_pkg;
       reg_decode_t d;
       longint value;
       d = decode_address(apb_open_addr);
-      if (d.kind != REG_TEST_MEM || !st_playback.steady(cycle, cycle, value) || value != 0)
-        return;
+      if (d.kind != REG_TEST_MEM || !st_playback.steady(cycle, cycle, value) || value != 0) return;
       tm_early = 1;
       tm_first = cycle;
       tm_target = d;
       tm_old = test_mem[d.index][d.bank][d.tap];
-      tm_old_known = test_known[d.index][d.bank][d.tap];
-      tm_new = apb_open_wdata;
       test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
       test_known[d.index][d.bank][d.tap] = 1;
-    endfunction
-
-    // A write admitted in the cycle after the pulse of a run that starts with
-    // the re-locking crossing may meet the read of the first played beat, and
-    // that beat is played with the old or the new word.
-    local function bit test_write_meets(longint unsigned cycle);
-      if (!pulse_run || current_xing.t0 != relock_t0 || current_xing.t0 != run_first_t0) return 0;
-      if (cycle != current_xing.t0 || tm_first != pulse_cycle + 1) return 0;
-      if (tm_target.index != current_xing.test_xing || tm_target.bank != 0) return 0;
-      return !tm_old_known || tm_old !== tm_new;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -844,12 +822,6 @@ package btp_ref_pkg;
                  ));
         out.adc_data[32*w+:32] = test_mem[current_xing.test_xing][k][w];
       end
-      if (test_write_meets(cycle)) begin
-        unsure_beat = 1;
-        unsure_k = k;
-        if (trace)
-          $display("MODEL TRACE: cycle %0d: first played beat meets a test-memory write", cycle);
-      end
       return out;
     endfunction
 
@@ -874,23 +846,27 @@ package btp_ref_pkg;
     local function void play_crossing(longint unsigned t0, btp_ref_xing x);
       if (play_state != PLAY_RUNNING) return;
       x.played = 1;
-      if (run_index == 0) run_first_t0 = t0;
       x.test_xing = run_loop ? run_index % run_length : run_index;
       run_index++;
       played_xings++;
       if (trace)
-        $display("MODEL TRACE: cycle %0d: crossing %0d plays test crossing %0d", t0, x.number,
-                 x.test_xing);
+        $display(
+            "MODEL TRACE: cycle %0d: crossing %0d plays test crossing %0d",
+            t0,
+            x.number,
+            x.test_xing
+        );
     endfunction
 
-    // Start request of a START write (after = c + 2) or a test pulse (after = T(t) + 1)
-    local function void play_request(longint unsigned after, longint unsigned status_from);
-      pulse_run = 0;
+    // Start request of a START write (after = c + 2) or a test pulse
+    // (after = T(t) + 3), with PLAYBACK_CFG as held in that cycle
+    local function void play_request(longint unsigned after, longint unsigned status_from,
+                                     int unsigned xings, bit loop);
       play_state = PLAY_STARTING;
       play_start_after = after;
       play_stopping = 0;
-      run_length = play_xings + 1;
-      run_loop = play_loop;
+      run_length = xings + 1;
+      run_loop = loop;
       st_playback.set(status_from, 1);
     endfunction
 
@@ -914,7 +890,7 @@ package btp_ref_pkg;
         return;
       end
       if (w[1] && !play_status_set(cycle, cycle + 1))
-        play_request(cycle + PLAY_CMD_LEAD, cycle + START_STATUS_LEAD);
+        play_request(cycle + PLAY_CMD_LEAD, cycle + START_STATUS_LEAD, play_xings, play_loop);
       if (w[0]) begin
         play_armed = 1;
         st_armed.set(cycle + 1, 1);
@@ -923,18 +899,21 @@ package btp_ref_pkg;
 
     // The clear of PLAYBACK_ARMED by a pulse has no stated cycle, so reads of
     // the two cycles after the pulse may see either value.
-    // A START in this same cycle has already asked for the same crossing, so
-    // the pulse joins that run and only clears ARMED.
+    // A START of this crossing has already asked for a run, so the pulse
+    // joins it and clears ARMED. A START in the pulse cycle itself starts as
+    // for the pulse, which moves it past a re-lock one or two cycles later.
+    // The pulse takes PLAYBACK_CFG as held before the writes of its cycle.
     local function void play_pulse(longint unsigned cycle);
       if (!play_armed || play_status_set(cycle + 1, cycle + 1)) return;
       play_armed = 0;
       st_armed.set(cycle + 1, 0, 0);
       st_armed.set(cycle + 3, 0);
-      if (play_state == PLAY_STARTING && !play_stopping && play_start_after <= cycle + PHASES)
+      if (play_state == PLAY_STARTING && !play_stopping && play_start_after <= cycle + PHASES) begin
+        if (play_start_after == cycle + PLAY_CMD_LEAD) play_start_after = cycle + PULSE_START_LEAD;
         return;
-      play_request(cycle + 1, cycle + PULSE_STATUS_LEAD);
-      pulse_run = 1;
-      pulse_cycle = cycle;
+      end
+      play_request(cycle + PULSE_START_LEAD, cycle + PULSE_STATUS_LEAD, cfg_xings_held,
+                   cfg_loop_held);
     endfunction
 
     function bit playback_running();
@@ -1106,7 +1085,6 @@ package btp_ref_pkg;
     // Frames starting up to three cycles after the re-lock are already in the
     // framer and are sent whole, and every later frame of the old timing is dropped.
     local function void do_relock(longint unsigned cycle);
-      relock_t0 = cycle;
       xings = xings.find(x) with (x.frame_cycle() <= cycle + RELOCK_KEEP);
       foreach (used[c]) begin
         used[c]   = 0;
@@ -1608,18 +1586,18 @@ package btp_ref_pkg;
           if (!st_armed.steady(cycle, cycle, value)) care[ST_PLAYBACK_ARMED] = 0;
           else expected[ST_PLAYBACK_ARMED] = 1'(value);
         end
-        REG_BANK_SWAP:  expected = '0;
+        REG_BANK_SWAP:    expected = '0;
         REG_ORBIT_LEN: begin
           expected = orbit_len;
           expected_error = in.apb_write && in.apb_wdata[XING_W-1:0] == '0;
         end
-        REG_BCR_OFFSET: expected = bcr_offset;
-        REG_MASK0:      expected = 32'(mask) & MASK0_BITS;
-        REG_MASK1:      expected = 32'(mask >> 32);
+        REG_BCR_OFFSET:   expected = bcr_offset;
+        REG_MASK0:        expected = 32'(mask) & MASK0_BITS;
+        REG_MASK1:        expected = 32'(mask >> 32);
         REG_LANE_MODE: begin
           for (int l = 0; l < NUM_LANES; l++) expected[2*l+:2] = lane_mode[l];
         end
-        REG_LANE_CONST: expected = lane_const[d.index];
+        REG_LANE_CONST:   expected = lane_const[d.index];
         REG_COUNTER: begin
           counters[d.index].settle(cycle);
           use_range = 1;
@@ -1632,7 +1610,7 @@ package btp_ref_pkg;
           expected[18:16] = 3'(delay[d.index]);
           expected[23:20] = 4'(scale[d.index]);
         end
-        REG_COEF:       expected = 32'(coef[d.bank][d.index][d.tap]) & 32'h3FF;
+        REG_COEF:         expected = 32'(coef[d.bank][d.index][d.tap]) & 32'h3FF;
         REG_LUT: begin
           bit all_low;
           bit all_high;
@@ -1698,8 +1676,8 @@ package btp_ref_pkg;
             care = '0;
           end else expected_error = 1'b1;
         end
-        REG_UNALIGNED:  expected_error = 1'b1;
-        default:        expected_error = 1'b1;
+        REG_UNALIGNED:    expected_error = 1'b1;
+        default:          expected_error = 1'b1;
       endcase
 
       // Compare

@@ -72,6 +72,7 @@ task automatic edge_stop_case(int offset, int unsigned pass);
   string what;
 
   what = $sformatf("STOP at T(t) + %0d", offset);
+  $display("EDGE CASE cycle %0d: %s", cycle, what);
   if (offset <= 0) expected_played = 0;
   else if (offset <= int'(PHASES - PLAY_CMD_LEAD)) expected_played = 0;
   else expected_played = 1;
@@ -141,10 +142,17 @@ task automatic edge_cfg_case(bit by_pulse, int offset, int unsigned before_xings
   int unsigned xings;
   string what;
 
-  what = $sformatf("PLAYBACK_CFG at %s + %0d, %0d%s to %0d%s", by_pulse ? "T(t)" : "START",
-                   offset, before_xings, before_loop ? " loop" : "", after_xings,
-                   after_loop ? " loop" : "");
-  applies = offset <= 0;
+  what = $sformatf(
+      "PLAYBACK_CFG at %s + %0d, %0d%s to %0d%s",
+      by_pulse ? "T(t)" : "START",
+      offset,
+      before_xings,
+      before_loop ? " loop" : "",
+      after_xings,
+      after_loop ? " loop" : ""
+  );
+  $display("EDGE CASE cycle %0d: %s", cycle, what);
+  applies = offset < 0;
   loop = applies ? after_loop : before_loop;
   xings = applies ? after_xings : before_xings;
   expected = loop ? EDGE_LOOP_XINGS : xings;
@@ -166,13 +174,13 @@ task automatic edge_cfg_case(bit by_pulse, int offset, int unsigned before_xings
     if (by_pulse) cmd.send(CMD_TEST_PULSE, 0);
     begin
       if (offset < 0) begin
-        edge_write_at(capture + longint'(offset), PLAY_CFG,
-                      edge_cfg_value(after_xings, after_loop), what);
+        edge_write_at(capture + longint'(offset), PLAY_CFG, edge_cfg_value(after_xings, after_loop),
+                      what);
         if (!by_pulse) play_command_at(capture, PLAY_START);
       end else begin
         if (!by_pulse) play_command_at(capture, PLAY_START);
-        edge_write_at(capture + longint'(offset), PLAY_CFG,
-                      edge_cfg_value(after_xings, after_loop), what);
+        edge_write_at(capture + longint'(offset), PLAY_CFG, edge_cfg_value(after_xings, after_loop),
+                      what);
       end
       play_command_at(t_start + PHASES * EDGE_LOOP_XINGS - PLAY_CMD_LEAD, PLAY_STOP);
     end
@@ -244,26 +252,30 @@ task automatic edge_reset_case(bit control);
   edge_expect(edge_played(mark, first) == (control ? 3 : 0), $sformatf(
               "%s: %0d crossings played after the reset",
               control ? "ARM after the reset" : "commands during the reset",
-              edge_played(mark, first)
+              edge_played(
+                  mark, first
+              )
               ));
   play_expect_status(0, 0, "after the pulse that followed the reset");
 endtask
 
 // -----------------------------------------------------------------------------
-// Test-memory access at a pulse that starts a run with a re-locking crossing
+// Test-memory access at a pulse followed by a re-lock
 // -----------------------------------------------------------------------------
 // Pulse in crossing t, re-locking strobe at T(t) + relock, test-memory access
 // with first access cycle T(t) + offset to word EDGE_WORD of beat 0 of
-// test-memory crossing 0, which the re-locking crossing plays. A relock of 1
-// needs the resync before the pulse, so the strobe of crossing t is dropped
-// and the resync is sent in the phase before it. Otherwise the resync follows
-// the pulse by one cycle.
+// test-memory crossing 0, which the first played crossing plays. That is the
+// re-locking crossing r, or r + 1 when the strobe comes less than three cycles
+// after the pulse. A relock of 1 needs the resync before the pulse, so the
+// strobe of crossing t is dropped and the resync is sent in the phase before
+// it. Otherwise the resync follows the pulse by one cycle.
 localparam int unsigned EDGE_RUN_XINGS = 4;
 localparam int unsigned EDGE_RUN_PLAYED = WARMUP_XINGS + 10;
 
 task automatic edge_memory_case(int unsigned relock, int offset, bit write);
   longint unsigned t_pulse;
   longint unsigned t_relock;
+  longint unsigned t_start;
   longint unsigned mark;
   longint unsigned first;
   logic [31:0] old_word;
@@ -275,8 +287,13 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
   int unsigned nonzero;
   string what;
 
-  what = $sformatf("test-memory %s at T(t) + %0d, re-lock at T(t) + %0d", write ? "write" : "read",
-                   offset, relock);
+  what = $sformatf(
+      "test-memory %s at T(t) + %0d, re-lock at T(t) + %0d",
+      write ? "write" : "read",
+      offset,
+      relock
+  );
+  $display("EDGE CASE cycle %0d: %s", cycle, what);
   admitted = offset < int'(PULSE_STATUS_LEAD);
   old_word = play_image[0][0][32*EDGE_WORD+:32];
   new_word = old_word ^ EDGE_FLIP;
@@ -288,6 +305,7 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
   wait_phase(1);
   t_pulse  = adc.last_t0 + 2 * PHASES;
   t_relock = t_pulse + relock;
+  t_start  = relock < PULSE_START_LEAD ? t_relock + PHASES : t_relock;
   mark     = cycle;
 
   fork
@@ -311,8 +329,11 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
       if (admitted) begin
         edge_expect(!error, $sformatf("%s: refused", what));
         edge_expect(apb.last_access_cycle <= t_pulse + longint'(offset) + TEST_ACCESS_MAX,
-                    $sformatf("%s: pready %0d cycles after the first access cycle", what,
-                              apb.last_access_cycle - (t_pulse + longint'(offset))));
+                    $sformatf(
+                    "%s: pready %0d cycles after the first access cycle",
+                    what,
+                    apb.last_access_cycle - (t_pulse + longint'(offset))
+                    ));
         if (!write)
           edge_expect(data === old_word, $sformatf("%s: read %h, holds %h", what, data, old_word));
         written = write && !error;
@@ -324,12 +345,13 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
                     apb.last_access_cycle
                     ));
       end
+      edge_status_at(t_start + PHASES, 1'b1, 1'b1, 1'b0, what);
     end
   join
   if (written) play_image[0][0][32*EDGE_WORD+:32] = new_word;
 
-  // Freeze the raw history in crossing r + 1, so that it ends with r + 2
-  edge_write_at(t_relock + PHASES + 4, RAW_FREEZE_CMD, FREEZE_TRIGGER_RAW, what);
+  // Freeze the raw history in crossing s + 1, so that it ends with s + 2
+  edge_write_at(t_start + PHASES + 4, RAW_FREEZE_CMD, FREEZE_TRIGGER_RAW, what);
   wait_status_bit(RAW_ST_RAW_FROZEN, 1, 4, what);
   apb.read_ok(RAW_RAW_POS, data);
   begin
@@ -337,35 +359,30 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
     logic [31:0] played_word;
     position = (int'(data[7:0]) + HIST_XINGS - 2) % HIST_XINGS;
     apb.read_ok(RAW_HIST_MEM + 20'(32'h40 * 8 * position + 4 * EDGE_WORD), played_word);
-    if (written && offset == int'(PULSE_STATUS_LEAD) - 1)
-      edge_expect(played_word === old_word || played_word === new_word, $sformatf(
-                  "%s: first played beat has %h, old word %h, new word %h",
-                  what,
-                  played_word,
-                  old_word,
-                  new_word
-                  ));
-    else
-      edge_expect(played_word === play_image[0][0][32*EDGE_WORD+:32], $sformatf(
-                  "%s: first played beat has %h, expected %h",
-                  what,
-                  played_word,
-                  play_image[0][0][32*EDGE_WORD+:32]
-                  ));
+    edge_expect(played_word === play_image[0][0][32*EDGE_WORD+:32], $sformatf(
+                "%s: first played beat has %h, expected %h",
+                what,
+                played_word,
+                play_image[0][0][32*EDGE_WORD+:32]
+                ));
   end
   freeze_command(FREEZE_UNFREEZE_RAW);
 
   // Let the loop replay the memory past the warm-up of the re-lock
-  wait_until_cycle(t_relock + PHASES * EDGE_RUN_PLAYED - 6);
-  play_command_at(t_relock + PHASES * EDGE_RUN_PLAYED - PLAY_CMD_LEAD, PLAY_STOP);
+  wait_until_cycle(t_start + PHASES * EDGE_RUN_PLAYED - 6);
+  play_command_at(t_start + PHASES * EDGE_RUN_PLAYED - PLAY_CMD_LEAD, PLAY_STOP);
+  edge_status_at(t_start + PHASES * EDGE_RUN_PLAYED, 1'b1, 1'b0, 1'b0, what);
+  edge_status_at(t_start + PHASES * EDGE_RUN_PLAYED + 2, 1'b0, 1'b0, 1'b0, what);
   wait_cycles(X_FRAME_BEAT0 + 2 * PHASES);
-  edge_expect(edge_played(mark, first) == EDGE_RUN_PLAYED && first == t_relock, $sformatf(
+  edge_expect(edge_played(mark, first) == EDGE_RUN_PLAYED && first == t_start, $sformatf(
               "%s: %0d crossings played from T %0d, expected %0d from %0d",
               what,
-              edge_played(mark, first),
+              edge_played(
+                  mark, first
+              ),
               first,
               EDGE_RUN_PLAYED,
-              t_relock
+              t_start
               ));
   nonzero = 0;
   foreach (mon.frames[i]) begin
