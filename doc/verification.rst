@@ -178,6 +178,11 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``playback_edges``
      - ``cov_test_access_relock_pulse``, ``cov_test_write_relock_pulse``
      - 23
+   * - Playback: a START whose access cycle is the cycle of a test pulse,
+       with a re-locking strobe 2 and 5 cycles after the pulse
+     - ``playback_edges``
+     -
+     -
 
 Cover points
 ============

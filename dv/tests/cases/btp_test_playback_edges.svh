@@ -403,6 +403,65 @@ task automatic edge_memory_case(int unsigned relock, int offset, bit write);
 endtask
 
 // -----------------------------------------------------------------------------
+// START in the pulse cycle, followed by a re-lock
+// -----------------------------------------------------------------------------
+// A START with access cycle T(t) meets an accepted pulse of crossing t, and the
+// re-locking strobe comes at T(t) + relock. The run starts as for the pulse,
+// so a strobe two cycles after the pulse moves it to crossing r + 1 although
+// the START alone would have started it with r.
+task automatic edge_start_pulse_case(int unsigned relock);
+  longint unsigned t_pulse;
+  longint unsigned t_relock;
+  longint unsigned t_start;
+  longint unsigned t_end;
+  longint unsigned mark;
+  longint unsigned first;
+  int unsigned played;
+  string what;
+
+  what = $sformatf("START at T(t) with the pulse, re-lock at T(t) + %0d", relock);
+  $display("EDGE CASE cycle %0d: %s", cycle, what);
+  play_config(EDGE_RUN_XINGS, 0);
+  apb.write_ok(PLAY_CMD, PLAY_ARM);
+  wait_crossings(1);
+  wait_phase(1);
+  t_pulse  = adc.last_t0 + 2 * PHASES;
+  t_relock = t_pulse + relock;
+  t_start  = relock < PULSE_START_LEAD ? t_relock + PHASES : t_relock;
+  t_end    = t_start + PHASES * EDGE_RUN_XINGS;
+  mark     = cycle;
+
+  fork
+    begin
+      @(adc.xing_start);
+      fork
+        cmd.send(CMD_TEST_PULSE, 0);
+        cmd.send(CMD_RESYNC, 1);
+      join
+      adc.shift_next(int'(relock) - int'(PHASES));
+    end
+    begin
+      play_command_at(t_pulse, PLAY_START);
+      edge_status_at(t_pulse + PULSE_STATUS_LEAD, 1'b1, 1'b0, 1'b0, what);
+      edge_status_at(t_end, 1'b1, 1'b1, 1'b0, what);
+      edge_status_at(t_end + 2, 1'b0, 1'b1, 1'b0, what);
+    end
+  join
+  wait_cycles(X_FRAME_BEAT0 + 2 * PHASES);
+  played = edge_played(mark, first);
+  edge_expect(played == EDGE_RUN_XINGS && first == t_start, $sformatf(
+              "%s: %0d crossings played from T %0d, expected %0d from %0d",
+              what,
+              played,
+              first,
+              EDGE_RUN_XINGS,
+              t_start
+              ));
+  play_expect_status(0, 0, what);
+  apb.write_ok(REG_STATUS, 32'h0000_0F00);
+endtask
+
+// -----------------------------------------------------------------------------
 // Test
 // -----------------------------------------------------------------------------
 task automatic test_playback_edges();
@@ -453,6 +512,11 @@ task automatic test_playback_edges();
       edge_memory_case(relocks[i], offset, 1);
     end
   end
+
+  // START in the pulse cycle before a re-lock
+  edge_start_pulse_case(2);
+  edge_start_pulse_case(5);
+
   play_read_back(0, 8);
   compare_kept_energies();
 endtask
