@@ -76,28 +76,29 @@ Icarus Verilog.
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
 
-The step times of one `.ci/run` in a clean clone with an empty HOME, on 8
-cores, are given in the following table. The `formal` step of that run failed,
-because the APB proof harness still described the control unit before its
-memory windows moved into `btp_ctrl_windows`. The harness was then fixed, and
-`make formal` alone passed all 10 proof tasks in 123 s on the same machine.
+The step times of one `.ci/run` in a clean clone with an empty HOME, limited by
+`taskset` to 5 of the machine's 8 cores while other builds shared the machine,
+are given in the following table. The run was made before the last testbench
+change, while `playback_edges` still failed against the reference model. That
+test was listed as a known failure, so it wrote no coverage data and its six
+cover points counted as missed, which failed the `coverage` step. The test now
+passes in both builds with the model brought to the specification.
 
-| Step | Time on 8 cores | Result |
+| Step | Time on 5 shared cores | Result |
 |---|---|---|
-| `lint` | 30 s | passed |
-| `elab` | 32 s | passed |
-| `test` (coverage builds) | 1,762 s | 68 of 68 runs passed |
-| `coverage` | 1 s | passed |
-| `formal` | 99 s | failed in that run, 123 s and passed after the harness fix |
-| `mutants` | 1,159 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
+| `lint` | 62 s | passed |
+| `elab` | 81 s | passed |
+| `test` (coverage builds) | 970 s | 68 of 68 runs passed, 2 known failures (`playback_edges`, since fixed) |
+| `coverage` | 1 s | failed on the six cover points of `playback_edges`. Lines 97.9 % in both builds, branches 99.3 % (large) and 99.1 % (small) |
+| `formal` | 159 s | passed, 17 of 17 tasks |
+| `mutants` | 2,349 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
 
-Most of the `test` step is one compile. The test sequence of the large
-coverage testbench is a single function of about 130,000 lines, and GCC takes
-about 25 minutes on it at `-O1`. At `-O0` the same testbench builds in 4
-minutes, but its `raw_load` run had not finished after 10 minutes (stopped),
-so the simulations stay at `-O1`. The whole CI run was not timed on 2 cores. Before playback was added,
-the steps before `formal` took 30 minutes with `taskset` on 2 cores, and the
-mutant step 20 minutes.
+Each top-level test runs in a `fork` of its own inside `run_test`, which
+Verilator compiles into a C++ function of its own. The largest generated
+function is now about 44,000 lines (the `playback_edges` and `playback` tests)
+instead of one of 183,000 lines that GCC took about 25 minutes over. The
+simulation compiles draw on the job slots of `make -j`, so the test step
+follows the number of cores. The whole CI run has not been timed on 2 cores.
 
 ## Measured results
 
@@ -110,9 +111,9 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| RTL line and branch coverage, both builds | 90 % each | lines 97.5 % (large and small), branches 99.0 % (large) and 98.8 % (small), no exclusions | `make coverage` |
+| RTL line and branch coverage, both builds | 90 % each | lines 97.9 % (large and small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The run took 4 min 21 s with 2 jobs on a shared machine at a load average of about 17 | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The CI run above took 159 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +375.2 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
@@ -166,7 +167,7 @@ following table.
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. A build of the current small netlist was stopped after 48 minutes at 3.3 GB for lack of memory, and the large netlist build never had the 14 GB it needs. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
-| CI over its half-hour aim on 8 cores | The `test` step alone took 29 minutes, most of it the `-O1` compile of the one large function that holds the test sequence of the large coverage testbench. At `-O0` the compile takes 4 minutes, but the longest test runs several times slower, so the fix is to split the test sequence, which has not been done. |
+| CI time on 2 cores not measured | The last CI run took about 60 minutes on 5 cores of a machine shared with other builds, 39 of them in the mutant step. No run on 2 cores or on a quiet 8-core machine was timed after the test sequence was split. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. `make formal` proves the rule (`control apb_restart`, `response_cut` and `test_memory_restart`) with the LUT and the histories assumed to acknowledge within 15 and 14 cycles. The bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time` still apply the limit from the first access cycle, and no simulation test reaches this case. |
