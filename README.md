@@ -82,7 +82,8 @@ are given in the following table. The run was made before the last testbench
 change, while `playback_edges` still failed against the reference model. That
 test was listed as a known failure, so it wrote no coverage data and its six
 cover points counted as missed, which failed the `coverage` step. The test now
-passes in both builds with the model brought to the specification.
+passes in both builds with the model brought to the specification, and a
+coverage run of that test alone hit all six cover points in both builds.
 
 | Step | Time on 5 shared cores | Result |
 |---|---|---|
