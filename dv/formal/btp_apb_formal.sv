@@ -285,6 +285,7 @@ module btp_apb_formal
       .rst_n(rst_n),
       .grant(test_grant),
       .word (test_access.addr[WORD_IDX_W-1:0]),
+      .read (!test_access.write),
       .keep (1'b1),
       .data ('0),
       .busy (test_busy),

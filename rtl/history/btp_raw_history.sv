@@ -363,6 +363,7 @@ module btp_raw_history
       .rst_n(rst_n),
       .grant(access_grant),
       .word (access_fields.word),
+      .read (1'b1),
       .keep (map_bit_q),
       .data (sram_data),
       .busy (access_busy),

@@ -104,6 +104,7 @@ module btp_test_memory
       .rst_n(rst_n),
       .grant(access_grant),
       .word (access_fields.word),
+      .read (!access.write),
       .keep (1'b1),
       .data (word_data),
       .busy (access_busy),

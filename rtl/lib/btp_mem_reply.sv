@@ -14,7 +14,9 @@ module btp_mem_reply
     input logic                  grant,
     input logic [WORD_IDX_W-1:0] word,
 
-    // RAM data in the next cycle, cleared when not kept
+    // Direction, held through the ack, and RAM data in the next cycle,
+    // cleared when not kept
+    input logic                             read,
     input logic                             keep,
     input logic [WORDS-1:0][APB_DATA_W-1:0] data,
 
@@ -46,6 +48,7 @@ module btp_mem_reply
   // ---------------------------------------------------------------------------
   // Word select
   // ---------------------------------------------------------------------------
+  // A write leaves the read data register unclocked
   logic                  word_clk;
   logic [WORD_IDX_W-1:0] word_q;
   logic                  data_clk;
@@ -73,7 +76,7 @@ module btp_mem_reply
 
   btp_clock_gate u_data_gate (
       .clk      (clk),
-      .enable   (read_q),
+      .enable   (read_q && read),
       .gated_clk(data_clk)
   );
 
