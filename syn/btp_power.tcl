@@ -21,11 +21,16 @@ set nets 0
 set nets_annotated 0
 set flops 0
 set flops_annotated 0
+set macros {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
   }
-  set flop [string match DFF* [get_property $cell ref_name]]
+  set ref [get_property $cell ref_name]
+  if {[string match fakeram* $ref]} {
+    lappend macros $cell
+  }
+  set flop [string match DFF* $ref]
   foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
     set origin [lindex [get_property $pin activity] 2]
     set annotated [expr {$origin eq "vcd" || $origin eq "saif"}]
@@ -42,9 +47,13 @@ puts "annotated nets $nets_annotated of $nets"
 puts "annotated flop outputs $flops_annotated of $flops"
 
 # -----------------------------------------------------------------------------
-# Power
+# Power by group and by unit
 # -----------------------------------------------------------------------------
+puts "Groups"
 report_power -digits 6
+
+# Top-level units, each FIR engine and the RAM macros. The FIR array's row
+# includes its engines.
 set units {}
 foreach cell [get_cells *] {
   if {[get_property $cell is_hierarchical]} {
@@ -53,3 +62,20 @@ foreach cell [get_cells *] {
 }
 puts "Units"
 report_power -instances $units -digits 6
+
+set engines {}
+foreach cell [get_cells -quiet u_fir/*] {
+  if {[get_property $cell is_hierarchical] && [string match *u_engine* [get_full_name $cell]]} {
+    lappend engines $cell
+  }
+}
+puts "Engines"
+if {[llength $engines] > 0} {
+  report_power -instances $engines -digits 6
+}
+
+puts "Macros"
+if {[llength $macros] > 0} {
+  report_power -instances $macros -digits 6
+}
+puts "End"
