@@ -331,18 +331,35 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 	done
 	@! grep -L "^TEST PASSED" $(NETLIST_DIR)/smoke.log $(NETLIST_DIR)/tmr.log | grep -q .
 
-# Activity of the power test on the netlist, then OpenSTA on the same netlist.
-# Verilator's SAIF counts toggles from $dumpvars to the end of the run but
-# gives the whole run as its duration, so both absolute figures are scaled
-# down by the same factor and their ratio is not changed.
-POWER_DIR = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
+# Power: the RTL power test on the macro models records every port in every
+# cycle, once with all channels enabled and once masked. Icarus replays each
+# recording on the synthesized netlist, compares every output in every cycle
+# after reset and dumps the activity of the test's window, which OpenSTA then
+# reads. The netlist of the large build is too big for a Verilator model on
+# these machines, and Icarus runs it in a few hundred megabytes.
+POWER_DIR    = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
+POWER_RTL    = $(BUILD_DIR)/asap7/$(NETLIST_BUILD)/obj/Vbtp_tb
+POWER_VECTORS = $(BUILD_DIR)/$(NETLIST_BUILD)/vectors
 
-power: $(NETLIST_DIR)/obj/Vbtp_tb
-	@mkdir -p $(POWER_DIR)
-	$(NETLIST_RUN) +test=power +vcd=$(POWER_DIR)/enabled.saif > $(POWER_DIR)/enabled.log 2>&1
-	grep -q "^TEST PASSED power" $(POWER_DIR)/enabled.log
-	$(NETLIST_RUN) +test=power +power_masked +vcd=$(POWER_DIR)/masked.saif > $(POWER_DIR)/masked.log 2>&1
-	grep -q "^TEST PASSED power" $(POWER_DIR)/masked.log
+$(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py
+	@mkdir -p $(POWER_DIR)/$*
+	$(POWER_RTL) +test=power $(if $(filter masked,$*),+power_masked) +seed=$(SEED) \
+	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+	  +record=$(POWER_DIR)/$*.rec > $(POWER_DIR)/$*_rtl.log 2>&1 \
+	  || (tail -n 20 $(POWER_DIR)/$*_rtl.log; exit 1)
+	grep -q "^TEST PASSED power" $(POWER_DIR)/$*_rtl.log
+	$(PYTHON) syn/btp_replay.py --record $(POWER_DIR)/$*.rec --netlist $(NETLIST) --out $(POWER_DIR)/$*
+	iverilog -g2012 -s btp_power_replay_tb $(if $(filter small,$(NETLIST_BUILD)),-DBTP_SMALL) \
+	  -I $(POWER_DIR)/$* -o $(POWER_DIR)/$*/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST) \
+	  syn/netlist/btp_power_replay_tb.sv > $(POWER_DIR)/$*/compile.log 2>&1 \
+	  || (tail -n 20 $(POWER_DIR)/$*/compile.log; exit 1)
+	vvp -n $(POWER_DIR)/$*/sim.vvp +stimulus=$(POWER_DIR)/$*/stimulus.txt +vcd=$@.part \
+	  > $(POWER_DIR)/$*_replay.log 2>&1 || (tail -n 20 $(POWER_DIR)/$*_replay.log; exit 1)
+	grep -E "^(PASS|FAIL) replay" $(POWER_DIR)/$*_replay.log
+	grep -q "^PASS replay" $(POWER_DIR)/$*_replay.log
+	mv $@.part $@
+
+power: vectors-$(NETLIST_BUILD) $(POWER_DIR)/enabled.vcd $(POWER_DIR)/masked.vcd
 	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
 
 clean:

@@ -47,15 +47,15 @@ timing:
 	@grep -E "^worst slack" $(WORK)/timing_fast.rpt
 	@cat $(WORK)/cells.rpt
 
-# Activity comes from a simulation of this netlist on the power test, run once
-# with 48 channels masked and once with all channels enabled, on the same input.
+# Activity comes from a replay of the power test on this netlist, run once with
+# 48 channels masked and once with all channels enabled, on the same input.
 POWER_DIR = $(WORK)/power
 
 power:
 	@mkdir -p $(POWER_DIR)
 	for run in enabled masked; do \
 	  BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
-	    BTP_ACTIVITY=$(POWER_DIR)/$$run.saif sta -no_init -exit btp_power.tcl > $(POWER_DIR)/$$run.rpt \
+	    BTP_ACTIVITY=$(POWER_DIR)/$$run.vcd sta -no_init -exit btp_power.tcl > $(POWER_DIR)/$$run.rpt \
 	    || exit 1; \
 	done
 	python3 btp_power_ratio.py $(POWER_DIR)/enabled.rpt $(POWER_DIR)/masked.rpt

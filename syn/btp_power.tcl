@@ -9,7 +9,7 @@ read_verilog $::env(BTP_NETLIST)
 link_design btp_top
 read_sdc $::env(BTP_SDC)
 
-read_saif -scope btp_tb/dut $::env(BTP_ACTIVITY)
+read_vcd -scope btp_power_replay_tb/u_dut $::env(BTP_ACTIVITY)
 report_activity_annotation
 
 # -----------------------------------------------------------------------------

@@ -12,6 +12,9 @@ package btp_macro_pkg;
   word_t images[string][int unsigned];
   event load;
 
+  // Open port recording, which also takes every word stored
+  int record_fd = 0;
+
   // Instance path without escapes, so that RTL and netlist names compare
   function automatic string path_key(input string path);
     string key;
@@ -32,6 +35,7 @@ package btp_macro_pkg;
 
   function automatic void store(input string path, input int unsigned address, input word_t value);
     images[path_key(path)][address] = value;
+    if (record_fd != 0) $fdisplay(record_fd, "M %s %0h %0h", path_key(path), address, value);
   endfunction
 
 endpackage

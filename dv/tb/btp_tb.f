@@ -8,4 +8,5 @@ dv/tb/btp_cmd_bfm.sv
 dv/tb/btp_lane_monitor.sv
 dv/tb/btp_event_monitor.sv
 dv/tb/btp_cover.sv
+dv/tb/btp_port_recorder.sv
 dv/tb/btp_tb.sv

@@ -154,6 +154,30 @@ module btp_tb;
       .frame_start   (frame_start)
   );
 
+  btp_port_recorder recorder (
+      .clk           (clk),
+      .cycle         (cycle),
+      .rst_n         (rst_n),
+      .presetn       (presetn),
+      .adc_data      (adc_data),
+      .adc_valid     (adc_valid),
+      .adc_strobe    (adc_strobe),
+      .cmd_bcr       (cmd_bcr),
+      .cmd_l1a       (cmd_l1a),
+      .cmd_test_pulse(cmd_test_pulse),
+      .cmd_resync    (cmd_resync),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .lane_data     (lane_data),
+      .frame_start   (frame_start)
+  );
+
   btp_ref_model model;
 
   // ---------------------------------------------------------------------------

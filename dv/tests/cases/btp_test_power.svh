@@ -3,9 +3,9 @@
 // =============================================================================
 
 // With +power_masked, three channels in four are masked (48 of 64 in the
-// large build). Input, accepts and APB traffic are the same in both runs, so the two
-// activity files differ only by the mask. With +vcd=FILE and a trace build,
-// the window is dumped for the power analysis.
+// large build). Input, accepts and APB traffic are the same in both runs, so
+// the two activity files differ only by the mask. With +record=FILE the port
+// trace marks the window for the replay on the netlist.
 localparam int unsigned POWER_WINDOW_XINGS = 220;
 localparam int unsigned POWER_ENABLED      = NUM_CHANNELS / 4;
 localparam int unsigned POWER_ACCEPT_GAP   = 60;
@@ -75,6 +75,7 @@ task automatic test_power();
   end
   wait_crossings(4);
 
+  recorder.set_window(1'b1);
   dumping = $value$plusargs("vcd=%s", vcd_file);
   if (dumping) begin
 `ifdef BTP_TRACE
@@ -112,6 +113,7 @@ task automatic test_power();
 `ifdef BTP_TRACE
   if (dumping) $dumpoff;
 `endif
+  recorder.set_window(1'b0);
 
   raw_drain();
   $display("POWER window %0d crossings, %0d accepts, %0d masked channels", POWER_WINDOW_XINGS,
