@@ -606,3 +606,28 @@ it in the same way. Called directly, every test is inlined into the one
 coroutine of the test sequence, a C++ function of over 100,000 lines that GCC
 takes tens of minutes to compile at ``-O1``. Verilator's ``no_inline_task`` is
 not used because it refuses tasks that use variables of the testbench.
+
+Power run
+---------
+
+The masked-power figure of ``make power`` comes from the ``power`` test. Its
+window is 220 crossings long and contains the following traffic, the same in
+both runs:
+
+* noisy input with a pulse of 200 to 1,700 counts on every channel once in six
+  crossings,
+* accepts at exponential spacing with a mean of 60 crossings and eight samples
+  each (at least three in the window), delivered whole before the test ends,
+* one coefficient-bank swap in crossing 110, with different taps in the two
+  banks,
+* four reads of ``STATUS``,
+* every lane in filtered mode and both histories recording.
+
+The test runs twice on the RTL with the macro models, once with every channel
+enabled and once with three channels in four masked (48 of 64 in the large
+build). The reference model checks every frame of both runs as in any other
+test. Each run records every port in every cycle. Icarus replays each
+recording on the synthesized netlist, compares every output with the
+recording in every cycle after reset and fails on the first mismatch count
+above zero, and dumps the activity of the window. OpenSTA reads that activity
+and fails the run when fewer than 95 % of flop outputs are annotated from it.
