@@ -628,6 +628,6 @@ enabled and once with three channels in four masked (48 of 64 in the large
 build). The reference model checks every frame of both runs as in any other
 test. Each run records every port in every cycle. Icarus replays each
 recording on the synthesized netlist, compares every output with the
-recording in every cycle after reset and fails on the first mismatch count
-above zero, and dumps the activity of the window. OpenSTA reads that activity
+recording in every cycle after reset, fails when any output differs, and dumps
+the activity of the window. OpenSTA reads that activity
 and fails the run when fewer than 95 % of flop outputs are annotated from it.
