@@ -206,7 +206,7 @@ test-raw-load: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
 # -----------------------------------------------------------------------------
 ASAP7_CELLS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 MACRO_LIST   := dv/macros/btp_macros.f
-ASAP7_TESTS  ?= smoke raw_freeze playback
+ASAP7_TESTS  ?= smoke raw_freeze playback numpy
 
 $(BUILD_DIR)/asap7/%/obj/Vbtp_tb: $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)

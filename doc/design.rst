@@ -234,16 +234,25 @@ to ``f[2n+1]`` and takes the peak decision of section Peak detection of the
 interface specification.
 
 The calibration LUT of bank ``b`` is the instance ``u_peak.g_bank[b].u_lut`` of
-``btp_sram_sp`` in ``btp_top``. Entry ``e`` of channel ``c`` is word
-``1024 * (c / LUT_BANKS) + e`` of bank ``c mod LUT_BANKS``, and the behavioural
+``btp_sram_sp`` in ``btp_top``, 2,048 words of 32 bits with four entries to a
+word. Entry ``e`` of channel ``c`` is bits ``[8*(e mod 4) +: 8]`` of word
+``256 * (c / LUT_BANKS) + floor(e / 4)`` of bank ``c mod LUT_BANKS``, so one
+APB word is one RAM word. With ``BTP_ASAP7`` a bank is one ``fakeram7_2048x39``
+macro, ``g_macro.g_row[0].g_col[0].g_2048x39.u_macro`` below ``u_lut``, which
+gives 8 LUT macros in the large build and 2 in the small. The behavioural
 model keeps its words in the array ``mem``. Testbenches load the LUT through
-this path, because loading 65,536 entries over APB would take a million cycles.
+these paths, because loading 16,384 words over APB would take about a quarter
+of a million cycles.
 
 The pipeline is ``PEAK_PIPE`` = 4 cycles: decision, clip and scale, LUT read,
 override and warm-up. The calibration LUT is split into banks by channel
 modulo the bank count, so the channels that complete in one cycle always use
-different banks. An APB access uses a cycle in which its bank has no chain
-read.
+different banks. A chain read fetches the word of its entry in the clip and
+scale stage. The lookup stage registers the two low bits of the entry beside
+the read, and in the LUT read data cycle they select the entry's byte of the
+RAM output without an added cycle. An APB access uses a
+cycle in which its bank has no chain read. An APB write carries a whole word
+and needs no read before it.
 
 Every channel of every crossing processed is written once to the energy store,
 with energy 0 when it is masked.

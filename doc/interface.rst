@@ -798,21 +798,26 @@ reset.
    ===================  =======================================  ==========================================
    Memory               Address                                  Data
    ===================  =======================================  ==========================================
-   Calibration LUT      ``0x40000 + 0x1000*c + 4e``              [7:0] entry ``e`` (0 to 1023) of channel ``c``
+   Calibration LUT      ``0x40000 + 0x1000*c + 4w``              Entries ``4w`` to ``4w + 3`` of channel ``c``
    Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31), see Playback
    Raw history          ``0xA0000 + 0x40*(8p + k) + 4w``         Word ``w`` of beat ``k`` at ring position ``p`` (0 to 255)
    Spy history          ``0xC0000 + 8*(64p + c) + 4h``           ``h`` = 0: [31:16] output 2n+1, [15:0] output 2n; ``h`` = 1: [7:0] energy
    ===================  =======================================  ==========================================
 
-Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
+Word ``w`` (0 to 255) of the calibration LUT of channel ``c`` is at
+``0x40000 + 0x1000*c + 4w``. Bits [8i+7:8i] hold entry ``4w + i`` (``i`` = 0
+to 3). A write sets all four entries of the word, and a read returns all four.
+An address in a channel's window at or above ``0x40000 + 0x1000*c + 0x400`` is
+unmapped and completes with PSLVERR.
 
 A calibration LUT access has ``pready`` high at most ``LUT_ACCESS_MAX`` = 16
 cycles after its first access cycle, because it waits for an idle cycle of its
-bank. An APB
-write to a LUT entry is performed before ``pready`` rises. A chain read of that
-entry in the same crossing may see the old or the new value, and every chain
-read after ``pready`` sees the new value. A LUT access while ``rst_n`` is low
-completes with PSLVERR.
+bank. A write is performed before ``pready`` rises. A chain read of an entry
+of that word in the same crossing may see the old or the new value, and every
+chain read after ``pready`` sees the new value. A LUT access while ``rst_n`` is
+low completes with PSLVERR.
+
+Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
 
 Configuration timing
 --------------------

@@ -150,9 +150,12 @@
 /* -----------------------------------------------------------------------------
  * Memory windows
  * ----------------------------------------------------------------------------- */
-#define BTP_LUT(c, e)               (0x40000u + 0x1000u * (unsigned)(c) + 4u * (unsigned)(e))
+#define BTP_LUT(c, w)               (0x40000u + 0x1000u * (unsigned)(c) + 4u * (unsigned)(w))
+#define BTP_LUT_WORD(e)             ((unsigned)(e) >> 2)
+#define BTP_LUT_SHIFT(e)            (8u * ((unsigned)(e) & 3u))
 #define BTP_LUT_MASK                0x000000FFu
 #define BTP_LUT_ENTRIES             1024u
+#define BTP_LUT_WORDS               256u
 
 #define BTP_TEST_MEM_BASE           0x80000u
 #define BTP_TEST_MEM(x, k, w)       (BTP_TEST_MEM_BASE + 0x40u * (8u * (unsigned)(x) + (unsigned)(k)) \

@@ -72,6 +72,12 @@ package btp_pkg;
   localparam int unsigned ENERGY_W       = 8;
   localparam int unsigned ENERGY_SAT     = (1 << ENERGY_W) - 1;
 
+  // Calibration LUT words, four entries each
+  localparam int unsigned LUT_WORD_ENTRIES = 4;
+  localparam int unsigned LUT_SEL_W        = $clog2(LUT_WORD_ENTRIES);
+  localparam int unsigned LUT_WORD_W       = LUT_WORD_ENTRIES * ENERGY_W;
+  localparam int unsigned LUT_WORD_ADDR_W  = LUT_ADDR_W - LUT_SEL_W;
+
   // ---------------------------------------------------------------------------
   // FIR schedule
   // ---------------------------------------------------------------------------
@@ -152,7 +158,7 @@ package btp_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned APB_ADDR_W       = 20;
   localparam int unsigned APB_DATA_W       = 32;
-  localparam int unsigned LUT_MEM_ADDR_W   = CH_IDX_W + LUT_ADDR_W;
+  localparam int unsigned LUT_MEM_ADDR_W   = CH_IDX_W + LUT_WORD_ADDR_W;
   localparam int unsigned WORD_IDX_W       = 4;
   localparam int unsigned RAW_MEM_ADDR_W   = HIST_ADDR_W + WORD_IDX_W;
   localparam int unsigned SPY_MEM_ADDR_W   = SPY_POS_W + CH_IDX_W + 1;

@@ -60,7 +60,7 @@ module btp_top
 
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
-      .DATA_W(ENERGY_W)
+      .DATA_W(LUT_WORD_W)
   ) lut_access ();
 
   btp_mem_if #(

@@ -116,7 +116,7 @@ module btp_apb_formal
   // test memory answers with its own reply logic, which grants on arrival.
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
-      .DATA_W(ENERGY_W)
+      .DATA_W(LUT_WORD_W)
   ) lut_access ();
 
   btp_mem_if #(

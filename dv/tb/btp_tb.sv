@@ -253,16 +253,33 @@ module btp_tb;
   // ---------------------------------------------------------------------------
   // Calibration LUT backdoor
   // ---------------------------------------------------------------------------
-  typedef struct {
-    int unsigned         word;
-    logic [ENERGY_W-1:0] value;
-  } lut_poke_t;
+  // Tests load single entries but the banks hold words of four. Each poke
+  // writes a whole word from a copy of the banks kept here, which also takes
+  // every completed APB write to the LUT window, to avoid a poke undoing a
+  // word written by software.
+  localparam int unsigned LUT_BANK_WORDS = (NUM_CHANNELS / LUT_BANKS) << LUT_WORD_ADDR_W;
+  localparam int unsigned LUT_WORD_LSB = 2;
+  localparam int unsigned LUT_SPARE_LSB = LUT_WORD_LSB + LUT_WORD_ADDR_W;
+  localparam int unsigned LUT_CH_LSB = 12;
 
-  // With BTP_ASAP7 the LUT words sit in 512 x 8 macro tiles
-  localparam int unsigned LUT_TILE_DEPTH = 512;
+  // With BTP_ASAP7 each bank is one 2048 x 39 macro tile
+  localparam int unsigned LUT_TILE_DEPTH = 2048;
 
-  lut_poke_t   lut_pokes  [LUT_BANKS] [$];
-  int unsigned lut_pending[LUT_BANKS];
+  logic        [LUT_WORD_W-1:0] lut_copy   [LUT_BANKS] [LUT_BANK_WORDS];
+  bit                           lut_queued [LUT_BANKS] [LUT_BANK_WORDS];
+  int unsigned                  lut_pokes  [LUT_BANKS] [$];
+  int unsigned                  lut_pending[LUT_BANKS];
+
+  // APB writes to the LUT window
+  always @(posedge clk) begin
+    int unsigned channel;
+    channel = 32'(paddr[LUT_CH_LSB+:CH_IDX_W]);
+    if (psel && penable && pready && !pslverr && pwrite && (paddr[19:18] == 2'b01)
+        && (paddr[LUT_CH_LSB-1:LUT_SPARE_LSB] == '0) && (channel < NUM_CHANNELS)) begin
+      lut_copy[channel % LUT_BANKS][((channel / LUT_BANKS) << LUT_WORD_ADDR_W)
+                                    + 32'(paddr[LUT_WORD_LSB+:LUT_WORD_ADDR_W])] = pwdata;
+    end
+  end
 
   for (genvar bank = 0; bank < LUT_BANKS; bank++) begin : g_lut_poke
     initial begin
@@ -270,20 +287,21 @@ module btp_tb;
       forever begin
         wait (lut_pending[bank] != 0);
         while (lut_pokes[bank].size() != 0) begin
-          lut_poke_t poke;
-          poke = lut_pokes[bank].pop_front();
+          int unsigned word;
+          word = lut_pokes[bank].pop_front();
+          lut_queued[bank][word] = 0;
 `ifdef BTP_ASAP7
           btp_macro_pkg::store(
               $sformatf(
-                  "btp_tb.dut.u_peak.g_bank[%0d].u_lut.g_macro.g_row[%0d].g_col[0].g_512x8.u_macro",
+                  "btp_tb.dut.u_peak.g_bank[%0d].u_lut.g_macro.g_row[%0d].g_col[0].g_2048x39.u_macro",
                   bank,
-                  poke.word / LUT_TILE_DEPTH
+                  word / LUT_TILE_DEPTH
               ),
-              poke.word % LUT_TILE_DEPTH,
-              btp_macro_pkg::word_t'(poke.value)
+              word % LUT_TILE_DEPTH,
+              btp_macro_pkg::word_t'(lut_copy[bank][word])
           );
 `else
-          dut.u_peak.g_bank[bank].u_lut.mem[poke.word] = poke.value;
+          dut.u_peak.g_bank[bank].u_lut.mem[word] = lut_copy[bank][word];
 `endif
         end
         lut_pending[bank] = 0;
@@ -291,14 +309,21 @@ module btp_tb;
     end
   end
 
+  // Entries of one word queued together are written once
   function automatic void queue_lut(int unsigned channel, int unsigned entry,
                                     logic [ENERGY_W-1:0] value);
     /* verilator lint_off UNUSEDSIGNAL */
     int unsigned bank;  // indexes the bank queues, only its low bits are read
     /* verilator lint_on UNUSEDSIGNAL */
+    int unsigned word;
     bank = channel % LUT_BANKS;
-    lut_pokes[bank].push_back('{word: LUT_DEPTH * (channel / LUT_BANKS) + entry, value: value});
-    lut_pending[bank]++;
+    word = ((channel / LUT_BANKS) << LUT_WORD_ADDR_W) + (entry >> LUT_SEL_W);
+    lut_copy[bank][word][ENERGY_W*(entry%LUT_WORD_ENTRIES)+:ENERGY_W] = value;
+    if (!lut_queued[bank][word]) begin
+      lut_queued[bank][word] = 1;
+      lut_pokes[bank].push_back(word);
+      lut_pending[bank]++;
+    end
     if (model != null) model.set_lut(channel, entry, value);
   endfunction
 

@@ -43,6 +43,7 @@ module btp_ctrl_windows
   localparam int unsigned WORD_LSB = 2;
   localparam int unsigned BEAT_LSB = 6;
   localparam int unsigned RAW_POS_LSB = 9;
+  localparam int unsigned LUT_SPARE_LSB = WORD_LSB + LUT_WORD_ADDR_W;
   localparam int unsigned LUT_CH_LSB = 12;
   localparam int unsigned SPY_HALF_BIT = 2;
   localparam int unsigned SPY_CH_LSB = 3;
@@ -70,6 +71,7 @@ module btp_ctrl_windows
                          && ({1'b0, paddr[BEAT_LSB+:BEAT_IDX_W]} < (BEAT_IDX_W + 1)'(BEATS));
 
   assign lut_hit = aligned && (paddr[19:18] == REGION_LUT)
+                && (paddr[LUT_CH_LSB-1:LUT_SPARE_LSB] == '0)
                 && ({1'b0, paddr[LUT_CH_LSB+:CH_IDX_W]} < (CH_IDX_W + 1)'(NUM_CHANNELS));
   assign test_hit = aligned && (paddr[19:14] == REGION_TEST) && beat_in_range;
   assign raw_hit = aligned && (paddr[19:17] == REGION_RAW) && beat_in_range;
@@ -84,14 +86,14 @@ module btp_ctrl_windows
   // ---------------------------------------------------------------------------
   // Calibration LUT
   // ---------------------------------------------------------------------------
-  logic                lut_done;
-  logic                lut_error;
-  logic [ENERGY_W-1:0] lut_rdata;
-  logic                write_q;
+  logic                  lut_done;
+  logic                  lut_error;
+  logic [LUT_WORD_W-1:0] lut_rdata;
+  logic                  write_q;
 
   btp_ctrl_mem_port #(
       .ADDR_W      (LUT_MEM_ADDR_W),
-      .DATA_W      (ENERGY_W),
+      .DATA_W      (LUT_WORD_W),
       .EARLY_LAUNCH(1'b1)
   ) u_lut_port (
       .clk       (clk),
@@ -99,8 +101,8 @@ module btp_ctrl_windows
       .presetn   (presetn),
       .start     (start && lut_hit),
       .write     (pwrite),
-      .start_addr({paddr[LUT_CH_LSB+:CH_IDX_W], paddr[WORD_LSB+:LUT_ADDR_W]}),
-      .wdata     (pwdata[ENERGY_W-1:0]),
+      .start_addr({paddr[LUT_CH_LSB+:CH_IDX_W], paddr[WORD_LSB+:LUT_WORD_ADDR_W]}),
+      .wdata     (pwdata[LUT_WORD_W-1:0]),
       .allowed   (1'b1),
       .done      (lut_done),
       .error     (lut_error),

@@ -22,8 +22,8 @@ module btp_peak_energy
   localparam int unsigned BANK_W = $clog2(LUT_BANKS);
   localparam int unsigned BANK_CH = NUM_CHANNELS / LUT_BANKS;
   localparam int unsigned ROW_W = $clog2(BANK_CH);
-  localparam int unsigned LUT_WORDS = BANK_CH * LUT_DEPTH;
-  localparam int unsigned WORD_W = ROW_W + LUT_ADDR_W;
+  localparam int unsigned BANK_WORDS = BANK_CH << LUT_WORD_ADDR_W;
+  localparam int unsigned WORD_W = ROW_W + LUT_WORD_ADDR_W;
   localparam int unsigned MAG_W = FIR_W - 1;
   localparam int unsigned PEAK_ROW_W = 2 * FIR_W + 1;
   localparam int unsigned ODD_ENGINES = NUM_ENGINES % 2;
@@ -185,6 +185,7 @@ module btp_peak_energy
   logic [PORTS-1:0]                 port_used_next;
   logic [PORTS-1:0]                 port_busy;
   logic [PORTS-1:0]                 port_used;
+  logic [PORTS-1:0][ LUT_SEL_W-1:0] lookup_byte;
   logic [PORTS-1:0][  ENERGY_W-1:0] lookup_data;
   logic [PORTS-1:0][  CH_IDX_W-1:0] output_channel;
 
@@ -459,10 +460,11 @@ module btp_peak_energy
     assign port_read[port]      = address_enabled[port] && !warm && !force_max && entry_nonzero
                                 && (address_fire_early_q || address_fire_late_q);
 
-    logic lookup_clk;
-    logic lookup_warm_q;
-    logic lookup_force_q;
-    logic lookup_read_q;
+    logic                 lookup_clk;
+    logic                 lookup_warm_q;
+    logic                 lookup_force_q;
+    logic                 lookup_read_q;
+    logic [LUT_SEL_W-1:0] lookup_byte_q;
 
     btp_clock_gate u_lookup_gate (
         .clk      (clk),
@@ -477,9 +479,12 @@ module btp_peak_energy
       lookup_warm_q  <= port_warm[port];
       lookup_force_q <= saturated;
       lookup_read_q  <= port_read[port];
+      lookup_byte_q  <= address_entry_q[LUT_SEL_W-1:0];
       lookup_even_q  <= address_even_q;
       lookup_odd_q   <= address_odd_q;
     end
+
+    assign lookup_byte[port] = lookup_byte_q;
 
     // -------------------------------------------------------------------------
     // Energy write
@@ -593,7 +598,8 @@ module btp_peak_energy
   // ---------------------------------------------------------------------------
   // Chain reads per bank
   // ---------------------------------------------------------------------------
-  // The channels of one cycle are consecutive, so no two share a bank.
+  // The channels of one cycle are consecutive, so no two share a bank. A
+  // read fetches the word of four entries that holds the entry.
   logic [LUT_BANKS-1:0]             chain_read;
   logic [LUT_BANKS-1:0][WORD_W-1:0] chain_word;
 
@@ -607,7 +613,7 @@ module btp_peak_energy
           chain_read[bank] = 1'b1;
           chain_word[bank] = chain_word[bank]
                            | {stage_channel[STAGE_ADDRESS][port][CH_W-1:BANK_W],
-                              address_entry[port]};
+                              address_entry[port][LUT_ADDR_W-1:LUT_SEL_W]};
         end
       end
     end
@@ -627,17 +633,17 @@ module btp_peak_energy
   logic [   BANK_W-1:0] access_bank_q;
   logic                 access_bank_clk;
 
-  assign access_channel = lut_access.addr[LUT_ADDR_W+:CH_W];
+  assign access_channel = lut_access.addr[LUT_WORD_ADDR_W+:CH_W];
 
   // The control unit rejects channels beyond the build, so the upper channel
   // bits of the small build are always zero.
   if (CH_W < CH_IDX_W) begin : g_unused_channel_bits
     logic unused_channel_bits;
-    assign unused_channel_bits = ^lut_access.addr[LUT_MEM_ADDR_W-1:LUT_ADDR_W+CH_W];
+    assign unused_channel_bits = ^lut_access.addr[LUT_MEM_ADDR_W-1:LUT_WORD_ADDR_W+CH_W];
   end
-  assign access_bank    = access_channel[BANK_W-1:0];
-  assign access_word    = {access_channel[CH_W-1:BANK_W], lut_access.addr[LUT_ADDR_W-1:0]};
-  assign access_start   = rst_n && lut_access.req && !access_done_q;
+  assign access_bank  = access_channel[BANK_W-1:0];
+  assign access_word  = {access_channel[CH_W-1:BANK_W], lut_access.addr[LUT_WORD_ADDR_W-1:0]};
+  assign access_start = rst_n && lut_access.req && !access_done_q;
 
   always_comb begin
     for (int unsigned bank = 0; bank < LUT_BANKS; bank++) begin
@@ -666,12 +672,14 @@ module btp_peak_energy
   // ---------------------------------------------------------------------------
   // Calibration LUT banks
   // ---------------------------------------------------------------------------
-  logic [LUT_BANKS-1:0][ENERGY_W-1:0] bank_data;
+  // An APB write carries all four entries of a word, so it needs no read
+  // before the write.
+  logic [LUT_BANKS-1:0][LUT_WORD_ENTRIES-1:0][ENERGY_W-1:0] bank_data;
 
   for (genvar bank = 0; bank < LUT_BANKS; bank++) begin : g_bank
     btp_sram_sp #(
-        .DEPTH(LUT_WORDS),
-        .WIDTH(ENERGY_W)
+        .DEPTH(BANK_WORDS),
+        .WIDTH(LUT_WORD_W)
     ) u_lut (
         .clk       (clk),
         .chip_en   (chain_read[bank] || access_grant[bank]),
@@ -685,10 +693,11 @@ module btp_peak_energy
   assign lut_access.ack   = access_done_q;
   assign lut_access.rdata = bank_data[access_bank_q];
 
-  // Read data of each port, from the bank of its channel
+  // Read data of each port, the entry's byte of its bank's word
   always_comb begin
     for (int unsigned port = 0; port < PORTS; port++) begin
-      lookup_data[port] = bank_data[stage_channel[STAGE_LOOKUP][port][BANK_W-1:0]];
+      lookup_data[port] =
+          bank_data[stage_channel[STAGE_LOOKUP][port][BANK_W-1:0]][lookup_byte[port]];
     end
   end
 

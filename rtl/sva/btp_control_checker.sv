@@ -23,7 +23,7 @@ module btp_control_checker
     input logic                      lut_req,
     input logic                      lut_write,
     input logic [LUT_MEM_ADDR_W-1:0] lut_addr,
-    input logic [      ENERGY_W-1:0] lut_wdata,
+    input logic [    LUT_WORD_W-1:0] lut_wdata,
     input logic                      lut_ack,
 
     // History reads

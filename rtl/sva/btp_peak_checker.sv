@@ -5,34 +5,39 @@
 module btp_peak_checker
   import btp_pkg::*;
 #(
-    parameter int unsigned CH_W = 6
+    parameter int unsigned CH_W   = 6,
+    parameter int unsigned WORD_W = 11
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  results_active,
-    input logic [     SCHED_W-1:0]               results_sched,
-    input logic [      SLOT_W-1:0]               results_slot,
-    input logic [ NUM_ENGINES-1:0]               results_valid,
-    input logic                                  energies_active,
-    input logic [     SCHED_W-1:0]               energies_sched,
-    input logic [      SLOT_W-1:0]               energies_slot,
-    input logic [ENERGY_PORTS-1:0]               energies_we,
-    input logic [ENERGY_PORTS-1:0][CH_IDX_W-1:0] energies_channel,
-    input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] energies_energy,
-    input logic [ENERGY_PORTS-1:0]               energies_sat,
-    input logic [ENERGY_PORTS-1:0]               energies_warm,
-    input logic                                  lut_req,
-    input logic                                  lut_write,
-    input logic [            15:0]               lut_addr,
-    input logic [    ENERGY_W-1:0]               lut_wdata,
-    input logic                                  lut_ack,
-    input logic [ENERGY_PORTS-1:0]               address_complete,
-    input logic [ENERGY_PORTS-1:0][    CH_W-1:0] address_channel,
-    input logic [ENERGY_PORTS-1:0]               address_enabled,
-    input logic [ENERGY_PORTS-1:0]               port_read,
-    input logic [ENERGY_PORTS-1:0]               port_warm,
-    input logic [   LUT_BANKS-1:0]               chain_read,
-    input logic [   LUT_BANKS-1:0]               access_grant
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      results_active,
+    input logic [       SCHED_W-1:0]                 results_sched,
+    input logic [        SLOT_W-1:0]                 results_slot,
+    input logic [   NUM_ENGINES-1:0]                 results_valid,
+    input logic                                      energies_active,
+    input logic [       SCHED_W-1:0]                 energies_sched,
+    input logic [        SLOT_W-1:0]                 energies_slot,
+    input logic [  ENERGY_PORTS-1:0]                 energies_we,
+    input logic [  ENERGY_PORTS-1:0][  CH_IDX_W-1:0] energies_channel,
+    input logic [  ENERGY_PORTS-1:0][  ENERGY_W-1:0] energies_energy,
+    input logic [  ENERGY_PORTS-1:0]                 energies_sat,
+    input logic [  ENERGY_PORTS-1:0]                 energies_warm,
+    input logic                                      lut_req,
+    input logic                                      lut_write,
+    input logic [LUT_MEM_ADDR_W-1:0]                 lut_addr,
+    input logic [    LUT_WORD_W-1:0]                 lut_wdata,
+    input logic                                      lut_ack,
+    input logic [  ENERGY_PORTS-1:0]                 address_complete,
+    input logic [  ENERGY_PORTS-1:0][      CH_W-1:0] address_channel,
+    input logic [  ENERGY_PORTS-1:0][LUT_ADDR_W-1:0] address_entry,
+    input logic [  ENERGY_PORTS-1:0]                 address_enabled,
+    input logic [  ENERGY_PORTS-1:0]                 port_read,
+    input logic [  ENERGY_PORTS-1:0]                 port_warm,
+    input logic [  ENERGY_PORTS-1:0][  ENERGY_W-1:0] lookup_data,
+    input logic [     LUT_BANKS-1:0]                 chain_read,
+    input logic [     LUT_BANKS-1:0][    WORD_W-1:0] chain_word,
+    input logic [     LUT_BANKS-1:0][LUT_WORD_W-1:0] bank_data,
+    input logic [     LUT_BANKS-1:0]                 access_grant
 );
 
   localparam int unsigned PORTS = ENERGY_PORTS;
@@ -236,6 +241,46 @@ module btp_peak_checker
 
     a_chain_read_matches :
     assert property (chain_read[bank] == (bank_reads != '0));
+
+    // The read word holds the entry of the reading channel
+    for (genvar port = 0; port < PORTS; port++) begin : g_reader
+      a_chain_word :
+      assert property (
+        bank_reads[port] |->
+          (chain_word[bank] == {address_channel[port][CH_W-1:BANK_W],
+                                address_entry[port][LUT_ADDR_W-1:LUT_SEL_W]})
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry select in the read word
+  // ---------------------------------------------------------------------------
+  logic [PORTS-1:0]                read_q;
+  logic [PORTS-1:0][   BANK_W-1:0] read_bank_q;
+  logic [PORTS-1:0][LUT_SEL_W-1:0] read_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= '0;
+    end else begin
+      read_q <= port_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned port = 0; port < PORTS; port++) begin
+      read_bank_q[port]  <= BANK_W'(32'(address_channel[port]) % LUT_BANKS);
+      read_entry_q[port] <= address_entry[port][LUT_SEL_W-1:0];
+    end
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_select
+    a_entry_of_word :
+    assert property (
+      read_q[port] |->
+        (lookup_data[port] == bank_data[read_bank_q[port]][ENERGY_W*read_entry_q[port]+:ENERGY_W])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -283,12 +328,13 @@ module btp_peak_checker
   a_access_in_bank :
   assert property ((access_grant != '0) |-> $onehot(
       access_grant
-  ) && access_grant[32'(lut_addr[LUT_ADDR_W+:BANK_W])]);
+  ) && access_grant[32'(lut_addr[LUT_WORD_ADDR_W+:BANK_W])]);
 
 endmodule
 
 bind btp_peak_energy btp_peak_checker #(
-    .CH_W(CH_W)
+    .CH_W  (CH_W),
+    .WORD_W(WORD_W)
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -311,9 +357,13 @@ bind btp_peak_energy btp_peak_checker #(
     .lut_ack         (lut_access.ack),
     .address_complete(stage_complete[STAGE_ADDRESS]),
     .address_channel (stage_channel[STAGE_ADDRESS]),
+    .address_entry   (address_entry),
     .address_enabled (address_enabled),
     .port_read       (port_read),
     .port_warm       (port_warm),
+    .lookup_data     (lookup_data),
     .chain_read      (chain_read),
+    .chain_word      (chain_word),
+    .bank_data       (bank_data),
     .access_grant    (access_grant)
 );

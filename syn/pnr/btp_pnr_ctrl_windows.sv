@@ -30,9 +30,9 @@ module btp_pnr_ctrl_windows
     output logic                      lut_access_req,
     output logic                      lut_access_write,
     output logic [LUT_MEM_ADDR_W-1:0] lut_access_addr,
-    output logic [      ENERGY_W-1:0] lut_access_wdata,
+    output logic [    LUT_WORD_W-1:0] lut_access_wdata,
     input  logic                      lut_access_ack,
-    input  logic [      ENERGY_W-1:0] lut_access_rdata,
+    input  logic [    LUT_WORD_W-1:0] lut_access_rdata,
 
     output logic                       test_access_req,
     output logic                       test_access_write,
@@ -58,7 +58,7 @@ module btp_pnr_ctrl_windows
 
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
-      .DATA_W(ENERGY_W)
+      .DATA_W(LUT_WORD_W)
   ) lut_access ();
   btp_mem_if #(
       .ADDR_W(TEST_MEM_ADDR_W),

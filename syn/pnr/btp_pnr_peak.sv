@@ -38,9 +38,9 @@ module btp_pnr_peak
     input  logic                      lut_access_req,
     input  logic                      lut_access_write,
     input  logic [LUT_MEM_ADDR_W-1:0] lut_access_addr,
-    input  logic [      ENERGY_W-1:0] lut_access_wdata,
+    input  logic [    LUT_WORD_W-1:0] lut_access_wdata,
     output logic                      lut_access_ack,
-    output logic [      ENERGY_W-1:0] lut_access_rdata
+    output logic [    LUT_WORD_W-1:0] lut_access_rdata
 );
 
   btp_timing_if timing ();
@@ -49,7 +49,7 @@ module btp_pnr_peak
   btp_energy_if energies ();
   btp_mem_if #(
       .ADDR_W(LUT_MEM_ADDR_W),
-      .DATA_W(ENERGY_W)
+      .DATA_W(LUT_WORD_W)
   ) lut_access ();
 
   // ---------------------------------------------------------------------------

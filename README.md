@@ -66,7 +66,7 @@ Icarus Verilog.
 | `make mutants` | Each one-line RTL fault of `dv/mutants.tsv` against its tests (small build and unit testbenches first), or its eqy proof |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
-| `make test-asap7` | `smoke`, `raw_freeze` and `playback` in both builds with `BTP_ASAP7`, on the macro models |
+| `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
