@@ -119,7 +119,7 @@ The figures below were measured with the make target named in each row.
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +375.2 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 559,642 cells and 163 fakeram macros (control 276,247, FIR 136,112, ingress 54,887 with 12 macros, readout 28,224 with 6, peak 25,251 with 128, history 23,896 with 17, framer 14,861) | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`) | `make test-asap7` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`). With the calibration LUT on one `fakeram7_2048x39` macro per bank, all four tests pass in both builds, and `numpy` matched all 38,400 (large) and 6,400 (small) energies exactly | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds, 319 cycles checked | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +588.7 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
