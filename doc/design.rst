@@ -250,9 +250,9 @@ modulo the bank count, so the channels that complete in one cycle always use
 different banks. A chain read fetches the word of its entry in the clip and
 scale stage. The lookup stage registers the two low bits of the entry beside
 the read, and in the LUT read data cycle they select the entry's byte of the
-RAM output without an added cycle. An APB access uses a
-cycle in which its bank has no chain read. An APB write carries a whole word
-and needs no read before it.
+RAM output without an added cycle. An APB access uses a cycle in which its
+bank has no chain read. An APB write carries a whole word and needs no read
+before it.
 
 Every channel of every crossing processed is written once to the energy store,
 with energy 0 when it is masked.
