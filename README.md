@@ -66,7 +66,7 @@ Icarus Verilog.
 | `make mutants` | Each one-line RTL fault of `dv/mutants.tsv` against its tests (small build and unit testbenches first), or its eqy proof |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
 | `make readout-rate` | The same rate on the readout unit testbench |
-| `make test-asap7` | `smoke`, `raw_freeze` and `playback` in both builds with `BTP_ASAP7`, on the macro models |
+| `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
@@ -119,7 +119,7 @@ The figures below were measured with the make target named in each row.
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +375.2 ps at the slow corner | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 559,642 cells and 163 fakeram macros (control 276,247, FIR 136,112, ingress 54,887 with 12 macros, readout 28,224 with 6, peak 25,251 with 128, history 23,896 with 17, framer 14,861) | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`) | `make test-asap7` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`). With the calibration LUT on one `fakeram7_2048x39` macro per bank, all four tests pass in both builds, and `numpy` matched all 38,400 (large) and 6,400 (small) energies exactly | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds, 319 cycles checked | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +588.7 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
@@ -172,4 +172,5 @@ following table.
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. `make formal` proves the rule (`control apb_restart`, `response_cut` and `test_memory_restart`) with the LUT and the histories assumed to acknowledge within 15 and 14 cycles. The bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time` and the reference model still apply the limit from the first access cycle, and no simulation test reaches this case. |
+| LUT backdoor copy misses a write cut by `presetn` | The testbench loads single LUT entries by writing whole words from its own copy of the banks, which takes every APB write to the LUT window that completes. A write whose transfer `presetn` cuts still reaches the RAM but not the copy, so a later backdoor load of an entry in that word would put back the old values of the other three entries. No test loads the LUT through the backdoor after such a write. |
 | Macro models flag the first clock edge in `make netlist-x` | Started from unknown state, the netlist's clock-gate latches are unknown at the first clock edge, so the models of the LUT macros report 128 (large) and 32 (small) edges without `ce_in` at 1.136 ns, and none later. The target does not fail on them, because the LUT is loaded after reset. |
