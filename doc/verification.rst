@@ -150,6 +150,20 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        ``cov_apb_reset_in_transfer``, ``cov_access_after_core_reset``,
        ``cov_access_after_apb_reset``
      -
+   * - Clocks and resets: an APB reset of 1 to 3 cycles cuts a test-memory
+       write or read, a raw history read or a LUT read from its first access
+       cycle to 15 cycles into it, and a transfer to the same memory has its
+       setup phase in the first cycle after ``presetn`` rises. Its limit is
+       counted from the end of the cut access, and a write cut after its
+       first access cycle is seen by the read that follows. A test-memory
+       write behind a cut write has its first access cycle 1 to 5 cycles
+       before a test pulse sets ``STATUS.PLAYBACK``, and is either refused or
+       written
+     - ``apb_cut``
+     - ``cov_test_access_after_cut_write``,
+       ``cov_test_access_after_cut_read``, ``cov_raw_access_after_cut``,
+       ``cov_lut_access_after_cut``
+     -
    * - Playback: test-pulse start, software start, loop, stop, PSLVERR
        during playback
      - ``playback``
@@ -242,6 +256,16 @@ are listed in the following table.
      - An APB setup phase is in the first cycle after ``rst_n`` rises
    * - ``cov_access_after_apb_reset``
      - An APB setup phase is in the first cycle after ``presetn`` rises
+   * - ``cov_test_access_after_cut_write``
+     - ``presetn`` falls in the access phase of a test-memory write, and a
+       test-memory transfer has its setup phase in the first cycle after
+       ``presetn`` rises
+   * - ``cov_test_access_after_cut_read``
+     - The same, after a test-memory read
+   * - ``cov_raw_access_after_cut``
+     - The same, for the raw history
+   * - ``cov_lut_access_after_cut``
+     - The same, for the calibration LUT
    * - ``cov_playback_test_pulse``
      - A frame header first shows ``PLAYBACK`` after a test pulse
    * - ``cov_playback_software``
@@ -534,9 +558,13 @@ The copy bound of 14 crossings assumes that crossing a + 1 is recorded. The
 
 The bounds are also written as concurrent SVA in the bound checkers:
 ``a_apb_register_in_time``, ``a_apb_ready_in_time`` (16 cycles for every
-transfer) and ``a_test_ready_in_time`` in ``btp_control_checker``, and
-``a_slot_supply`` in ``btp_readout_checker``, which checks takes one crossing
-apart.
+transfer) and ``a_test_ready_in_time`` (4 cycles) in ``btp_control_checker``,
+and ``a_slot_supply`` in ``btp_readout_checker``, which checks takes one
+crossing apart. The two checker bounds of the APB slave are counted as in
+``control response_cut``. A request that is high in a cycle with ``presetn``
+low is taken as left by a cut transfer until its acknowledge, and a transfer
+to that memory counts its bound from the second cycle after the last cycle of
+that request when this is later than its first access cycle.
 
 Faults that the proofs catch
 ----------------------------

@@ -187,6 +187,97 @@ package btp_raw_model_pkg;
   endclass
 
   // ---------------------------------------------------------------------------
+  // APB limits behind a memory access that presetn cut
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    MEM_LUT,
+    MEM_TEST,
+    MEM_RAW,
+    MEM_SPY,
+    MEM_NONE
+  } apb_memory_e;
+
+  localparam int unsigned APB_MEMORIES = 4;
+  localparam int unsigned TEST_MEM_ACCESS_MAX = 4;
+
+  class btp_apb_cuts;
+    bit                     left        [APB_MEMORIES];
+    longint unsigned        left_end    [APB_MEMORIES];
+    bit                     open;
+    longint unsigned        setup_cycle;
+    logic            [19:0] addr;
+    longint unsigned        cuts_seen;
+
+    function new();
+      foreach (left[m]) begin
+        left[m] = 0;
+        left_end[m] = 0;
+      end
+      open = 0;
+      setup_cycle = 0;
+      addr = '0;
+      cuts_seen = 0;
+    endfunction
+
+    static function apb_memory_e memory_of(logic [19:0] address);
+      if (address[19:18] == 2'b01) return MEM_LUT;
+      if (address[19:14] == 6'b10_0000) return MEM_TEST;
+      if (address[19:17] == 3'b101) return MEM_RAW;
+      if (address[19:16] == 4'hC) return MEM_SPY;
+      return MEM_NONE;
+    endfunction
+
+    static function int unsigned limit_of(apb_memory_e m);
+      case (m)
+        MEM_LUT: return LUT_ACCESS_MAX;
+        MEM_TEST: return TEST_MEM_ACCESS_MAX;
+        MEM_RAW, MEM_SPY: return HIST_ACCESS_MAX;
+        default: return 0;
+      endcase
+    endfunction
+
+    // The transfer may find an access left by a cut transfer unfinished
+    function bit behind(longint unsigned first, logic [19:0] address);
+      apb_memory_e m;
+      m = memory_of(address);
+      return m != MEM_NONE && left[m] && left_end[m] + 2 > first;
+    endfunction
+
+    // Last cycle in which the transfer may complete. Behind a cut access the
+    // limit counts from the second cycle after the latest end of that access.
+    function longint unsigned deadline(longint unsigned first, logic [19:0] address);
+      apb_memory_e m;
+      m = memory_of(address);
+      if (m == MEM_NONE) return first;
+      if (behind(first, address)) return left_end[m] + 2 + limit_of(m);
+      return first + limit_of(m);
+    endfunction
+
+    // A transfer that reached its access phase may have started its memory,
+    // even when presetn fell in its first access cycle. That access ends by
+    // the transfer's own deadline.
+    function void step(longint unsigned cycle, btp_port_sample_t in);
+      if (in.apb_setup && in.presetn) begin
+        open = 1;
+        setup_cycle = cycle;
+        addr = in.apb_addr;
+      end
+      if (in.apb_done) open = 0;
+      if (in.presetn) return;
+      if (open && cycle > setup_cycle && memory_of(addr) != MEM_NONE) begin
+        apb_memory_e m;
+        longint unsigned last;
+        m = memory_of(addr);
+        last = deadline(setup_cycle + 1, addr);
+        if (!left[m] || last > left_end[m]) left_end[m] = last;
+        left[m] = 1;
+        cuts_seen++;
+      end
+      open = 0;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
   // One processed crossing
   // ---------------------------------------------------------------------------
   class btp_raw_xing;
@@ -328,6 +419,7 @@ package btp_raw_model_pkg;
     bit                           apb_open;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
+    btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
 
@@ -350,6 +442,7 @@ package btp_raw_model_pkg;
       seq = -1;
       apb_open = 0;
       preset_seen = 0;
+      cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
       foreach (spy_ring[p]) spy_ring[p] = null;
@@ -1216,7 +1309,7 @@ package btp_raw_model_pkg;
         end
         default: begin
           if (in.apb_write) return;
-          if (cycle > first + HIST_ACCESS_MAX)
+          if (cycle > cuts.deadline(first, addr))
             report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
           if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
           else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);

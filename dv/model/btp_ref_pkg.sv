@@ -8,6 +8,7 @@ package btp_ref_pkg;
   import btp_raw_model_pkg::btp_raw_model;
   import btp_raw_model_pkg::btp_raw_facts_t;
   import btp_raw_model_pkg::btp_raw_timeline;
+  import btp_raw_model_pkg::btp_apb_cuts;
 
   // ---------------------------------------------------------------------------
   // Model switches
@@ -100,7 +101,7 @@ package btp_ref_pkg;
 
   // Playback
   localparam int unsigned H_PLAYBACK = 10;
-  localparam int unsigned TEST_ACCESS_MAX = 4;
+  localparam int unsigned TEST_ACCESS_MAX = btp_raw_model_pkg::TEST_MEM_ACCESS_MAX;
   localparam int unsigned PLAY_CMD_LEAD = 2;
   localparam int unsigned START_STATUS_LEAD = 2;
   localparam int unsigned PULSE_STATUS_LEAD = 2;
@@ -506,6 +507,7 @@ package btp_ref_pkg;
     longint unsigned tm_first;
     reg_decode_t tm_target;
     logic [31:0] tm_old;
+    bit tm_old_known;
     int unsigned cfg_xings_held;
     bit cfg_loop_held;
     longint unsigned runs_started;
@@ -532,6 +534,7 @@ package btp_ref_pkg;
     bit apb_open_write;
     logic [31:0] apb_open_wdata;
     bit rst_history[longint unsigned];
+    btp_apb_cuts cuts;
     longint unsigned now;
     bit trace;
 
@@ -596,7 +599,8 @@ package btp_ref_pkg;
       trace = $test$plusargs("model_trace");
       apply_config_defaults(0);
       core_reset(0);
-      raw = new();
+      raw  = new();
+      cuts = raw.cuts;
       self_test();
     endfunction
 
@@ -730,6 +734,7 @@ package btp_ref_pkg;
       int unsigned offset_before;
       btp_port_sample_t beat_in;
       now = cycle;
+      cuts.step(cycle, in);
       rst_history[cycle] = in.rst_n;
       if (rst_history.size() > 64) rst_history.delete(cycle - 64);
       orbit_before   = orbit_len;
@@ -750,6 +755,7 @@ package btp_ref_pkg;
       // Resets
       preset_low_before = !in.presetn;
       if (!in.presetn) begin
+        if (apb_open && apb_open_write && cycle > apb_setup_cycle) cut_write(cycle);
         apply_config_defaults(cycle);
         last_preset_low = cycle;
         seen_apb_reset = 1;
@@ -793,8 +799,45 @@ package btp_ref_pkg;
       tm_first = cycle;
       tm_target = d;
       tm_old = test_mem[d.index][d.bank][d.tap];
+      tm_old_known = test_known[d.index][d.bank][d.tap];
       test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
       test_known[d.index][d.bank][d.tap] = 1;
+    endfunction
+
+    // A write cut by presetn after its first access cycle has started its
+    // memory and runs to its end. Cut in its first access cycle it may have
+    // started or not, so the word holds its old or its new value.
+    local function void cut_write(longint unsigned cycle);
+      reg_decode_t d;
+      longint unsigned first;
+      bit started;
+      first = apb_setup_cycle + 1;
+      started = cycle > first && rst_history.exists(first) && rst_history[first];
+      d = decode_address(apb_open_addr);
+      case (d.kind)
+        REG_TEST_MEM: begin
+          if (tm_early && tm_first == first) begin
+            tm_early = 0;
+            return;
+          end
+          if (test_mem[d.index][d.bank][d.tap] !== apb_open_wdata)
+            test_known[d.index][d.bank][d.tap] = 0;
+          test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
+        end
+        REG_LUT:
+        lut_store(d, apb_open_wdata, first, cuts.left_end[btp_raw_model_pkg::MEM_LUT], started);
+        default: ;
+      endcase
+    endfunction
+
+    // A test-memory write refused when it starts the memory changes nothing
+    local function void undo_test_write(longint unsigned first, reg_decode_t d);
+      if (!tm_early || tm_first != first || tm_target.index != d.index || tm_target.bank != d.bank ||
+          tm_target.tap != d.tap)
+        return;
+      test_mem[d.index][d.bank][d.tap] = tm_old;
+      test_known[d.index][d.bank][d.tap] = tm_old_known;
+      tm_early = 0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1486,8 +1529,10 @@ package btp_ref_pkg;
       bit expected_error;
       bit error_care;
       bit check_data;
+      bit recheck;
       int unsigned tracked[$];
       longint unsigned first;
+      longint unsigned last;
       longint value;
 
       if (!seen_apb_reset) return;
@@ -1512,12 +1557,14 @@ package btp_ref_pkg;
       expected_error = 1'b0;
       error_care = 1'b1;
       check_data = !in.apb_write;
+      recheck = 0;
+      last = cuts.deadline(first, in.apb_addr);
 
       // Access time
       if (d.kind == REG_RAW_MEM) begin
         // History reads wait up to 16 cycles, checked by the raw-path model
       end else if (d.kind == REG_LUT) begin
-        if (cycle > first + LUT_ACCESS_MAX)
+        if (cycle > last)
           report(
               $sformatf(
               "cycle %0d: LUT access at %h took %0d cycles", cycle, in.apb_addr, cycle - first + 1
@@ -1639,6 +1686,7 @@ package btp_ref_pkg;
           bit all_low;
           bit all_high;
           bit run_known;
+          longint later;
           all_low  = 1;
           all_high = 1;
           for (longint unsigned t = first - 1; t <= cycle; t++) begin
@@ -1650,10 +1698,26 @@ package btp_ref_pkg;
           run_known = st_playback.steady(first, first, value);
           expected  = test_mem[d.index][d.bank][d.tap];
           if (!test_known[d.index][d.bank][d.tap]) care = '0;
+
+          // Behind a cut access the transfer is checked again when it starts
+          // the memory, in a cycle the ports do not show
+          if (run_known && value == 0 && cuts.behind(first, in.apb_addr))
+            recheck = !st_playback.steady(first, cycle, later);
           if (all_low || (run_known && value != 0)) expected_error = 1'b1;
           else if (!all_high || !run_known) begin
             error_care = 1'b0;
             care = '0;
+          end else if (recheck) begin
+            error_care = 1'b0;
+            if (in.apb_slverr) begin
+              care = '0;
+              if (st_playback.steady(cycle, cycle, later) && later == 0)
+                report($sformatf(
+                       "cycle %0d: test-memory access at %h refused while PLAYBACK was clear",
+                       cycle,
+                       in.apb_addr
+                       ));
+            end
           end
           if (expected_error && in.apb_slverr && cycle != first)
             report($sformatf(
@@ -1662,7 +1726,7 @@ package btp_ref_pkg;
                    in.apb_addr,
                    cycle - first
                    ));
-          if (!expected_error && error_care && cycle > first + TEST_ACCESS_MAX)
+          if (!expected_error && (error_care || recheck) && cycle > last)
             report($sformatf(
                    "cycle %0d: test-memory access at %h took %0d cycles",
                    cycle,
@@ -1713,8 +1777,9 @@ package btp_ref_pkg;
         end
       end
 
-      if (in.apb_write && !(error_care && expected_error))
-        apply_write(cycle, first, d, in, error_care);
+      if (recheck && in.apb_slverr) undo_test_write(first, d);
+      else if (in.apb_write && !(error_care && expected_error))
+        apply_write(cycle, first, d, in, error_care || recheck);
     endfunction
 
     local function void apply_write(longint unsigned cycle, longint unsigned first, reg_decode_t d,
@@ -1769,20 +1834,25 @@ package btp_ref_pkg;
           if (!error_known && old_value !== w) test_known[d.index][d.bank][d.tap] = 0;
           else if (error_known) test_known[d.index][d.bank][d.tap] = 1;
         end
-        REG_LUT: begin
-          int unsigned key;
-          lut_write_t record;
-          key = d.index * LUT_DEPTH + d.tap;
-          record.first = first;
-          record.done = cycle;
-          record.old_value = lut[d.index][d.tap];
-          record.old_known = lut_known[d.index][d.tap];
-          lut_writes[key].push_back(record);
-          lut[d.index][d.tap] = w[7:0];
-          lut_known[d.index][d.tap] = error_known;
-        end
+        REG_LUT: lut_store(d, w, first, cycle, error_known);
         default: ;
       endcase
+    endfunction
+
+    // LUT write, with its span kept for the chain reads that meet it. When
+    // `certain` is clear the entry holds its old or its new value.
+    local function void lut_store(reg_decode_t d, logic [31:0] w, longint unsigned first,
+                                  longint unsigned done, bit certain);
+      int unsigned key;
+      lut_write_t  record;
+      key = d.index * LUT_DEPTH + d.tap;
+      record.first = first;
+      record.done = done;
+      record.old_value = lut[d.index][d.tap];
+      record.old_known = lut_known[d.index][d.tap];
+      lut_writes[key].push_back(record);
+      lut[d.index][d.tap] = w[7:0];
+      lut_known[d.index][d.tap] = certain || (record.old_known && record.old_value === w[7:0]);
     endfunction
   endclass
 

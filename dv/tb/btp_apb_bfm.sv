@@ -4,6 +4,8 @@
 
 module btp_apb_bfm
   import btp_pkg::*;
+  import btp_tb_pkg::*;
+  import btp_raw_model_pkg::btp_apb_cuts;
 (
     input  logic                   clk,
     input  logic                   presetn,
@@ -26,6 +28,11 @@ module btp_apb_bfm
   longint unsigned restarts = 0;
   int unsigned     errors = 0;
   int unsigned     hang_limit = 1000;
+
+  // Cleared, a transfer lost to presetn completes with PSLVERR and is counted
+  // in `dropped` instead of being started again
+  bit              restart_lost = 1'b1;
+  longint unsigned dropped = 0;
 
   // ---------------------------------------------------------------------------
   // Request queue
@@ -55,12 +62,15 @@ module btp_apb_bfm
   longint unsigned        first_access = 0;
   logic            [31:0] result_data      [longint unsigned];
   bit                     result_slverr    [longint unsigned];
+  btp_apb_cuts            cuts;
 
   // ---------------------------------------------------------------------------
   // Completion time rules
   // ---------------------------------------------------------------------------
-  function automatic void check_wait(request_t request, longint unsigned waited);
+  function automatic void check_wait(request_t request, longint unsigned done);
     bit lut;
+    longint unsigned waited;
+    waited = done - first_access;
     lut = 32'(request.addr) >= 32'(LUT_BASE) &&
         32'(request.addr) < 32'(LUT_BASE) + 32'(LUT_SPAN) * NUM_CHANNELS;
     if (request.addr < LUT_BASE && waited != 0) begin
@@ -69,7 +79,7 @@ module btp_apb_bfm
           "ERROR apb: register access 0x%05h completed %0d cycles after its first access cycle",
           request.addr, waited);
     end
-    if (lut && waited > longint'(LUT_ACCESS_MAX)) begin
+    if (lut && done > cuts.deadline(first_access, request.addr)) begin
       errors++;
       $display("ERROR apb: LUT access 0x%05h completed %0d cycles after its first access cycle",
                request.addr, waited);
@@ -84,10 +94,30 @@ module btp_apb_bfm
     state = IDLE;
   endfunction
 
+  function automatic void lose();
+    if (restart_lost) begin
+      state = LOST;
+      return;
+    end
+    dropped++;
+    finish('0, 1'b1);
+  endfunction
+
+  function automatic void observe_bus();
+    btp_port_sample_t sample;
+    sample = '{default: '0};
+    sample.presetn = presetn;
+    sample.apb_setup = psel && !penable;
+    sample.apb_done = psel && penable && pready;
+    sample.apb_addr = paddr;
+    cuts.step(cycle, sample);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Bus driver: drive after the rising edge, sample at the falling edge
   // ---------------------------------------------------------------------------
   initial begin
+    cuts    = new();
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
@@ -123,14 +153,15 @@ module btp_apb_bfm
       endcase
 
       @(negedge clk);
+      observe_bus();
       case (state)
-        SETUP:   if (!presetn) state = LOST;
+        SETUP:   if (!presetn) lose();
         ACCESS: begin
           if (!presetn) begin
-            state = LOST;
+            lose();
           end else if (pready) begin
             last_access_cycle = cycle;
-            check_wait(current, cycle - first_access);
+            check_wait(current, cycle);
             finish(prdata, pslverr);
           end else if (cycle - first_access >= longint'(hang_limit)) begin
             errors++;

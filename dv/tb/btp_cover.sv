@@ -329,6 +329,39 @@ module btp_cover
   assign traffic = since_frame_q < RECENT_FRAME_CYCLES;
 
   // ---------------------------------------------------------------------------
+  // Memory transfers cut by the APB reset
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    MEMORY_NONE,
+    MEMORY_LUT,
+    MEMORY_TEST,
+    MEMORY_RAW,
+    MEMORY_SPY
+  } memory_e;
+
+  memory_e cut_memory_q;
+  logic    cut_write_q;
+  logic    access_after_cut;
+
+  function automatic memory_e memory_of(logic [19:0] address);
+    if (address[19:18] == 2'b01) return MEMORY_LUT;
+    if (address >= ADDR_TEST_MEM && address < ADDR_TEST_END) return MEMORY_TEST;
+    if (address[19:17] == 3'b101) return MEMORY_RAW;
+    if (address[19:16] == 4'hC) return MEMORY_SPY;
+    return MEMORY_NONE;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (presetn_q && !presetn) begin
+      cut_memory_q <= (psel && penable) ? memory_of(paddr) : MEMORY_NONE;
+      cut_write_q  <= pwrite;
+    end
+  end
+
+  assign access_after_cut = !presetn_q && presetn && apb_setup && cut_memory_q != MEMORY_NONE &&
+      memory_of(paddr) == cut_memory_q;
+
+  // ---------------------------------------------------------------------------
   // Saturated input
   // ---------------------------------------------------------------------------
   logic flat_top_beat;
@@ -507,6 +540,18 @@ module btp_cover
 
   cov_access_after_apb_reset :
   cover property (@(posedge clk) !presetn_q && presetn && apb_setup);
+
+  cov_test_access_after_cut_write :
+  cover property (@(posedge clk) access_after_cut && cut_memory_q == MEMORY_TEST && cut_write_q);
+
+  cov_test_access_after_cut_read :
+  cover property (@(posedge clk) access_after_cut && cut_memory_q == MEMORY_TEST && !cut_write_q);
+
+  cov_raw_access_after_cut :
+  cover property (@(posedge clk) access_after_cut && cut_memory_q == MEMORY_RAW);
+
+  cov_lut_access_after_cut :
+  cover property (@(posedge clk) access_after_cut && cut_memory_q == MEMORY_LUT);
 
   cov_playback_test_pulse :
   cover property (@(posedge clk) rst_n && frame_start && playback_frame && !playing_q &&

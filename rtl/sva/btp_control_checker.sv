@@ -135,10 +135,48 @@ module btp_control_checker
   a_apb_error_with_ready :
   assert property (@(posedge clk) disable iff (!presetn) pslverr |-> pready);
 
-  // wait_q counts the access cycles before the current one
+  // Requests left by a transfer that presetn cut, from a cycle with presetn
+  // low to their acknowledge
+  logic lut_left;
+  logic test_left;
+  logic raw_left;
+  logic spy_left;
+  logic lut_left_q;
+  logic test_left_q;
+  logic raw_left_q;
+  logic spy_left_q;
+  logic left_waiting;
+  logic left_waited_q;
+  logic [WAIT_W-1:0] limit_wait_q;
+
+  assign lut_left = lut_req && (lut_left_q || !presetn);
+  assign test_left = test_req && (test_left_q || !presetn);
+  assign raw_left = raw_req && (raw_left_q || !presetn);
+  assign spy_left = spy_req && (spy_left_q || !presetn);
+
+  assign left_waiting = ((paddr[19:18] == 2'b01) && lut_left)
+                     || ((paddr[19:14] == TEST_REGION) && test_left)
+                     || ((paddr[19:17] == 3'b101) && raw_left)
+                     || ((paddr[19:16] == 4'hC) && spy_left);
+
+  // limit_wait_q counts from the first access cycle, or from the second
+  // cycle after a left request to the same memory ends if that is later
+  always_ff @(posedge clk) begin
+    lut_left_q    <= lut_left && !lut_ack;
+    test_left_q   <= test_left && !test_ack;
+    raw_left_q    <= raw_left && !raw_ack;
+    spy_left_q    <= spy_left && !spy_ack;
+    left_waited_q <= left_waiting;
+    if ((psel && !penable) || left_waiting || left_waited_q) begin
+      limit_wait_q <= '0;
+    end else if (limit_wait_q != '1) begin
+      limit_wait_q <= limit_wait_q + 1'b1;
+    end
+  end
+
   a_apb_ready_in_time :
   assert property (@(posedge clk) disable iff (!presetn)
-    access && (wait_q == WAIT_W'(LUT_ACCESS_MAX - 1)) |-> pready);
+    access && (limit_wait_q == WAIT_W'(LUT_ACCESS_MAX)) |-> pready);
 
   // Every address outside the memory windows completes in its first access
   // cycle
@@ -311,9 +349,17 @@ module btp_control_checker
       {test_write, test_addr, test_wdata}
   )));
 
+  logic test_transfer_q;
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      test_transfer_q <= test_setup;
+    end
+  end
+
   a_test_ready_in_time :
   assert property (@(posedge clk) disable iff (!presetn)
-    test_setup |=> ##[0:TEST_ACCESS_MAX] pready);
+    access && test_transfer_q && (limit_wait_q == WAIT_W'(TEST_ACCESS_MAX)) |-> pready);
 
   a_test_error_in_reset :
   assert property (@(posedge clk) disable iff (!presetn) test_setup && !rst_n |=> pready && pslverr);

@@ -206,6 +206,7 @@ endfunction
 `include "btp_test_playback_resets.svh"
 `include "btp_test_playback_edges.svh"
 `include "btp_test_raw_edge.svh"
+`include "btp_test_apb_cut.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -240,7 +241,8 @@ string test_names[$] = '{
     "playback_resets",
     "playback_edges",
     "raw_edge",
-    "raw_load"
+    "raw_load",
+    "apb_cut"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -281,6 +283,7 @@ task automatic run_test(string name);
     "playback_resets": fork test_playback_resets(); join
     "playback_edges": fork test_playback_edges(); join
     "raw_edge":    fork test_raw_edge(); join
+    "apb_cut":     fork test_apb_cut(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
