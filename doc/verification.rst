@@ -132,8 +132,9 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``apb``, ``errors``
      -
      -
-   * - Calibration LUT window, access during core reset
-     - ``apb``, ``resets``
+   * - Calibration LUT window: four entries per word, the unmapped rest of
+       each channel's window, access during core reset
+     - ``apb``, ``resets``, ``random``
      -
      -
    * - Configuration timing

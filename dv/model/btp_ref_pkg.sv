@@ -79,6 +79,11 @@ package btp_ref_pkg;
   localparam logic [19:0] A_TEST_XING = 20'h00200;
   localparam logic [19:0] A_TEST_END = A_TEST_MEM + A_TEST_XING * TEST_XINGS;
 
+  // Calibration LUT window: four entries per word, the rest of a channel's
+  // window unmapped
+  localparam int unsigned LUT_WORD_ENTRIES = 4;
+  localparam int unsigned LUT_WINDOW_WORDS = LUT_DEPTH / LUT_WORD_ENTRIES;
+
   localparam logic [31:0] ID_VALUE = 32'h4254_5047;
   localparam logic [31:0] BUILD_VALUE = {
     4'd0, 8'(LANE_WIDTH), 4'(NUM_LANES), 8'(NUM_ENGINES), 8'(NUM_CHANNELS)
@@ -130,6 +135,7 @@ package btp_ref_pkg;
     REG_CH_CFG,
     REG_COEF,
     REG_LUT,
+    REG_LUT_UNMAPPED,
     REG_UNALIGNED
   } reg_kind_e;
 
@@ -191,7 +197,7 @@ package btp_ref_pkg;
     end else if (addr >= A_LUT && addr < A_TEST_MEM) begin
       d.index = (addr - A_LUT) / 20'h1000;
       d.tap   = (addr % 20'h1000) / 4;
-      if (d.index < NUM_CHANNELS) d.kind = REG_LUT;
+      if (d.index < NUM_CHANNELS) d.kind = (d.tap < LUT_WINDOW_WORDS) ? REG_LUT : REG_LUT_UNMAPPED;
     end else if (addr >= A_RAW_MEM) begin
       d.kind = REG_RAW_MEM;
     end else if (addr >= A_TEST_MEM && addr < A_TEST_END) begin
@@ -1328,7 +1334,8 @@ package btp_ref_pkg;
         if (apb_open && apb_open_write) begin
           reg_decode_t d;
           d = decode_address(apb_open_addr);
-          if (d.kind == REG_LUT && d.index == c && d.tap == a && apb_open_wdata[7:0] !== lut[c][a])
+          if (d.kind == REG_LUT && d.index == c && d.tap == a / LUT_WORD_ENTRIES &&
+              apb_open_wdata[8*(a%LUT_WORD_ENTRIES)+:8] !== lut[c][a])
             x.energy_care[c] = 0;
         end
       end
@@ -1563,7 +1570,7 @@ package btp_ref_pkg;
       // Access time
       if (d.kind == REG_RAW_MEM) begin
         // History reads wait up to 16 cycles, checked by the raw-path model
-      end else if (d.kind == REG_LUT) begin
+      end else if (d.kind == REG_LUT || d.kind == REG_LUT_UNMAPPED) begin
         if (cycle > last)
           report(
               $sformatf(
@@ -1669,8 +1676,10 @@ package btp_ref_pkg;
               else all_high = 0;
             end
           end
-          expected = lut[d.index][d.tap];
-          if (!lut_known[d.index][d.tap]) care = '0;
+          for (int i = 0; i < LUT_WORD_ENTRIES; i++) begin
+            expected[8*i+:8] = lut[d.index][LUT_WORD_ENTRIES*d.tap+i];
+            if (!lut_known[d.index][LUT_WORD_ENTRIES*d.tap+i]) care[8*i+:8] = '0;
+          end
           if (all_low) expected_error = 1'b1;
           else if (!all_high) begin
             error_care = 1'b0;
@@ -1839,20 +1848,23 @@ package btp_ref_pkg;
       endcase
     endfunction
 
-    // LUT write, with its span kept for the chain reads that meet it. When
-    // `certain` is clear the entry holds its old or its new value.
+    // LUT write of the four entries of a word, with its span kept for the
+    // chain reads that meet it. When `certain` is clear each entry holds its
+    // old or its new value.
     local function void lut_store(reg_decode_t d, logic [31:0] w, longint unsigned first,
                                   longint unsigned done, bit certain);
-      int unsigned key;
-      lut_write_t  record;
-      key = d.index * LUT_DEPTH + d.tap;
-      record.first = first;
-      record.done = done;
-      record.old_value = lut[d.index][d.tap];
-      record.old_known = lut_known[d.index][d.tap];
-      lut_writes[key].push_back(record);
-      lut[d.index][d.tap] = w[7:0];
-      lut_known[d.index][d.tap] = certain || (record.old_known && record.old_value === w[7:0]);
+      for (int i = 0; i < LUT_WORD_ENTRIES; i++) begin
+        int unsigned entry;
+        lut_write_t  record;
+        entry = LUT_WORD_ENTRIES * d.tap + i;
+        record.first = first;
+        record.done = done;
+        record.old_value = lut[d.index][entry];
+        record.old_known = lut_known[d.index][entry];
+        lut_writes[d.index*LUT_DEPTH+entry].push_back(record);
+        lut[d.index][entry] = w[8*i+:8];
+        lut_known[d.index][entry] = certain || (record.old_known && record.old_value === w[8*i+:8]);
+      end
     endfunction
   endclass
 

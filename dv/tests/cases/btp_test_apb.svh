@@ -174,24 +174,39 @@ task automatic test_apb();
   apb.read_ok(REG_XING_NUM, data);
   expect_true(data < ORBIT_DEFAULT && data > WARMUP_XINGS, $sformatf("XING_NUM %0d", data));
 
-  // LUT window, timing within LUT_ACCESS_MAX
+  // LUT window, four entries per word, timing within LUT_ACCESS_MAX
   for (int i = 0; i < 12; i++) begin
     int unsigned c;
-    int unsigned e;
-    logic [7:0] value;
+    int unsigned w;
+    logic [31:0] value;
     c = $urandom_range(NUM_CHANNELS - 1);
-    e = $urandom_range(LUT_MAX_ADDR);
-    value = 8'($urandom);
+    w = (i == 0) ? 0 : (i == 1) ? LUT_WINDOW_WORDS - 1 : $urandom_range(LUT_WINDOW_WORDS - 1);
+    value = $urandom;
     wait_phase($urandom_range(PHASES - 1));
     first = cycle;
-    apb.write(REG_LUT + 20'(32'h1000 * c + 4 * e), 32'(value), error);
+    apb.write(REG_LUT + 20'(32'h1000 * c + 4 * w), value, error);
     expect_true(!error, "LUT write refused");
     expect_true(apb.last_access_cycle <= first + 2 + LUT_ACCESS_MAX, "LUT write too slow");
     first = cycle;
-    apb.read(REG_LUT + 20'(32'h1000 * c + 4 * e), data, error);
-    expect_true(!error && data == 32'(value), $sformatf(
-                "LUT %0d/%0d read %h, wrote %h", c, e, data, value));
+    apb.read(REG_LUT + 20'(32'h1000 * c + 4 * w), data, error);
+    expect_true(!error && data == value, $sformatf(
+                "LUT %0d word %0d read %h, wrote %h", c, w, data, value));
     expect_true(apb.last_access_cycle <= first + 2 + LUT_ACCESS_MAX, "LUT read too slow");
   end
+
+  // Past the last word of a channel the window is unmapped
+  for (int i = 0; i < 4; i++) begin
+    int unsigned c;
+    logic [19:0] offset;
+    c = (i == 0) ? 0 : $urandom_range(NUM_CHANNELS - 1);
+    offset = (i == 0) ? 20'(4 * LUT_WINDOW_WORDS) : (i == 1) ? 20'h00FFC :
+        20'(4 * $urandom_range(LUT_WINDOW_WORDS, 32'h3FF));
+    first = cycle;
+    expect_slverr(REG_LUT + 20'(32'h1000 * c) + offset, i % 2, $urandom);
+    expect_true(apb.last_access_cycle <= first + 2 + LUT_ACCESS_MAX,
+                "unmapped LUT access too slow");
+  end
+  expect_slverr(REG_LUT + 20'(4 * LUT_WINDOW_WORDS), 1, 32'hFFFF_FFFF);
+  apb.read_ok(REG_LUT, data);
   wait_crossings(4);
 endtask

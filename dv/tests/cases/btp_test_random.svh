@@ -60,7 +60,7 @@ task automatic test_random();
       end
       7: begin
         apb.write_ok(REG_LUT + 20'(32'h1000 * $urandom_range(NUM_CHANNELS - 1) + 4 * $urandom_range(
-                     1, LUT_MAX_ADDR)), 32'($urandom_range(255)));
+                     LUT_WINDOW_WORDS - 1)), $urandom);
       end
       default: ;
     endcase

@@ -46,7 +46,7 @@ task automatic test_resets();
   join
   wait_crossings(WARMUP_XINGS + 4);
   apb.read_ok(REG_LUT + 20'h1000 * 3 + 20'd8, data);
-  expect_true(data[7:0] == 8'd2, $sformatf("LUT entry changed by a refused write: %0d", data));
+  expect_true(data == 32'h0B0A_0908, $sformatf("LUT word changed by a refused write: %h", data));
 
   // APB reset: defaults, traffic keeps running
   apb.write_ok(REG_ORBIT_LEN, 100);
