@@ -126,8 +126,10 @@ Crossing timing).
 
 While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
 transfer completes. A transfer in progress when ``presetn`` falls is lost and
-must be started again. A memory access that the lost transfer had already
-started still runs to its end, which comes at most the limit of its window
+must be started again. A transfer lost in its first access cycle may already
+have started its memory access, so a write that it carried may or may not be
+performed. A memory access that the lost transfer had already started still
+runs to its end, which comes at most the limit of its window
 after the first access cycle of the lost transfer. A transfer whose setup phase
 is in the first cycle after ``presetn`` rises completes normally, with one
 exception. A transfer to the same memory that finds such an access unfinished
