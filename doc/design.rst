@@ -62,6 +62,40 @@ The interfaces between the units are listed in the following table.
    ``btp_play_if``         control, ingress      Playback commands, settings, status
    ======================  ====================  =====================================
 
+RAM wrapper
+-----------
+
+``btp_sram_sp`` is a one-port RAM with a read latency of one cycle. Its read
+data is valid only in the cycle after a read, as on the macros, whose outputs
+are undefined after a cycle without chip enable. In simulation it is a
+behavioural array behind one clock gate enabled by the chip enable. With
+``BTP_ASAP7``, an array above 4,096 bits, or a smaller one with
+``FORCE_MACRO``, is tiled onto fakeram macros of the shape given in the
+following table. Smaller arrays stay in flops.
+
+.. table:: Macro shape by array
+
+   ==========================================  =====================
+   Array                                       Macro
+   ==========================================  =====================
+   Up to 8 bits wide                           ``fakeram_512x8``
+   Otherwise up to 128 words                   ``fakeram7_128x64``
+   Otherwise up to 32 bits and 256 words       ``fakeram7_256x32``
+   Any other                                   ``fakeram7_2048x39``
+   ==========================================  =====================
+
+The upper address bits select a row of macros and the data bits are spread
+over its columns. Every macro has a clock gate of its own, enabled when the
+chip enable is high and the address falls in its row, so only the row
+accessed is clocked and each gate can be placed beside its macro. The macro
+Liberty charges power on every clock edge, whatever ``ce_in`` says, which is
+why the clock is gated rather than only the chip enable. The row of the last
+access is registered and selects the read data.
+
+The macro of row ``r`` and column ``c`` is the instance
+``g_macro.g_row[r].g_col[c].g_<shape>.u_macro`` of the wrapper, for example
+``g_2048x39``. Testbench backdoors use these paths.
+
 Timing
 ======
 
@@ -359,11 +393,31 @@ most 255 crossings behind ``last_seq`` because older crossings have left the
 ring, and
 ``any_recorded`` tells that ``first_seq`` and ``last_seq`` are valid.
 
-APB reads of the raw history use the write phases while it is frozen. The spy
-history is written from ``energy_if`` in cycle ``x = 14 + s``, one word per
-schedule cycle holding the ports of that cycle, so channel ``c`` sits in word
-``channel_sched(c)`` at port ``channel_port(c)``. Both memories use
-``btp_sram_sp`` and have their clocks gated in every cycle without an access.
+APB reads of the raw history use the write phases while it is frozen. Both
+histories use ``btp_sram_sp`` and have their clocks gated in every cycle
+without an access.
+
+Spy history
+-----------
+
+The spy history has one RAM word per schedule cycle of each of its 128 ring
+positions, 1,408 words in all. A word holds the ``ENERGY_PORTS`` ports of its
+schedule cycle, each with the two spy values and the energy (240 bits in the
+large build, 80 in the small build), so channel ``c`` sits in word
+``channel_sched(c)`` at port ``channel_port(c)``.
+
+The ports of schedule cycle ``s`` arrive on ``energy_if`` in cycle
+``x = 14 + s``. In that cycle the word is registered together with a flag that
+tells whether any of its bits is set, and in cycle ``x = 15 + s`` the word is
+written when the flag is set. A word of zeros is skipped, and every word whose
+channels are all masked is one. The written-word map has one bit per word. It
+is set in the cycle of the write and cleared in the cycle of a skip, and an APB
+read returns zeros for a word whose bit is clear.
+
+The data register is loaded with every word while the history records or is
+about to resume, zeros included. Only the registered flag decides the write,
+so the OR over the whole word ends at flop inputs and never at a clock-gate
+enable, where it left too little setup margin.
 
 Freeze
 ------

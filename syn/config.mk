@@ -70,13 +70,3 @@ export CORE_UTILIZATION        ?= 40
 export PLACE_DENSITY           ?= 0.55
 export HOLD_SLACK_MARGIN       ?= 20
 export SKIP_INCREMENTAL_REPAIR ?= 1
-
-# One clock gate drives every macro of a RAM row in the history, and the rows
-# spread across the die. With the default clustering the gate hangs on a long
-# unbuffered clock wire, the macro clocks arrive about 350 ps after the write
-# data flops, and hold repair cannot close. Tighter clusters and shorter
-# buffer spacing keep that wire buffered.
-ifeq ($(BTP_UNIT),history)
-export CTS_CLUSTER_DIAMETER    ?= 20
-export CTS_BUF_DISTANCE        ?= 40
-endif

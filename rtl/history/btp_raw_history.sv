@@ -193,7 +193,7 @@ module btp_raw_history
   // Crossings older than the ring are gone, so the first recorded crossing
   // follows the last one at most HIST_XINGS - 1 behind. That also keeps every
   // sequence difference far below the wrap of the 16-bit count.
-  logic ring_full;
+  logic                   ring_full;
 
   assign ring_full  = (write_seq_q - first_seq_q) >= XING_SEQ_W'(HIST_XINGS);
   assign write_addr = {write_seq_q[HIST_POS_W-1:0], write_beat_q};

@@ -240,8 +240,14 @@ module btp_spy_history
   // ---------------------------------------------------------------------------
   // A word of zeros is not written, because its map bit already makes it read
   // as zero. Every word whose channels are all masked is such a word.
+  //
+  // The any-nonzero OR of the word goes only into write_q and skip_q. The data
+  // register loads every word while recording or resuming, zeros included,
+  // to keep the wide OR out of a clock-gate enable, where it left too little
+  // setup margin.
   spy_word_t                  word_in;
   logic                       word_nonzero;
+  logic                       word_load;
   logic                       write_q;
   logic                       skip_q;
   logic                       data_clk;
@@ -260,6 +266,7 @@ module btp_spy_history
   end
 
   assign word_nonzero = |word_in;
+  assign word_load    = active && (recording_q || resume_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,7 +280,7 @@ module btp_spy_history
 
   btp_clock_gate u_data_gate (
       .clk      (clk),
-      .enable   (capture && word_nonzero),
+      .enable   (word_load),
       .gated_clk(data_clk)
   );
 

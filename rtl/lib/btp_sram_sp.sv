@@ -64,24 +64,27 @@ module btp_sram_sp #(
     end
 
     // The macro Liberty charges power on every clock edge, whatever ce_in
-    // says, so each tile row gets its own gate and only the row accessed is
-    // clocked.
+    // says, so only the row accessed is clocked. Every macro has a gate of its
+    // own that can be placed beside it. A gate shared by a row drove macros
+    // spread over the die, and their clock then lagged the write-data flops
+    // far enough to break hold.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
-      logic row_clk;
 
       assign row_en = (row_sel == ROW_W'(row));
 
-      btp_clock_gate u_row_gate (
-          .clk      (clk),
-          .enable   (chip_en && row_en),
-          .gated_clk(row_clk)
-      );
-
       for (genvar col = 0; col < COLS; col++) begin : g_col
+        logic macro_clk;
+
+        btp_clock_gate u_gate (
+            .clk      (clk),
+            .enable   (chip_en && row_en),
+            .gated_clk(macro_clk)
+        );
+
         if (MACRO == 0) begin : g_512x8
           fakeram_512x8 u_macro (
-              .clk    (row_clk),
+              .clk    (macro_clk),
               .ce_in  (row_en),
               .we_in  (write_en),
               .addr_in(tile_addr),
@@ -90,7 +93,7 @@ module btp_sram_sp #(
           );
         end else if (MACRO == 1) begin : g_128x64
           fakeram7_128x64 u_macro (
-              .clk    (row_clk),
+              .clk    (macro_clk),
               .ce_in  (row_en),
               .we_in  (write_en),
               .addr_in(tile_addr),
@@ -99,7 +102,7 @@ module btp_sram_sp #(
           );
         end else if (MACRO == 3) begin : g_256x32
           fakeram7_256x32 u_macro (
-              .clk    (row_clk),
+              .clk    (macro_clk),
               .ce_in  (row_en),
               .we_in  (write_en),
               .addr_in(tile_addr),
@@ -108,7 +111,7 @@ module btp_sram_sp #(
           );
         end else begin : g_2048x39
           fakeram7_2048x39 u_macro (
-              .clk    (row_clk),
+              .clk    (macro_clk),
               .ce_in  (row_en),
               .we_in  (write_en),
               .addr_in(tile_addr),

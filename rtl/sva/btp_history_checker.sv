@@ -4,7 +4,9 @@
 
 module btp_history_checker
   import btp_pkg::*;
-(
+#(
+    localparam int unsigned SPY_WORD_W = ENERGY_PORTS * (2 * SPY_W + ENERGY_W)
+) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [   PHASE_W-1:0] timing_phase,
@@ -35,7 +37,9 @@ module btp_history_checker
     input logic [ENERGY_PORTS-1:0]               spy_we,
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
-    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd
+    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+    input logic                                  spy_skip,
+    input logic [  SPY_WORD_W-1:0]               spy_write_data
 );
 
   localparam int unsigned ACK_BOUND = 12;
@@ -129,6 +133,14 @@ module btp_history_checker
   a_spy_nonzero_written :
   assert property (spy_capture && spy_word_nonzero |=> spy_write);
 
+  // The write flag is registered from the word at the inputs, so the word
+  // registered for the RAM must agree with it.
+  a_spy_flag_matches_word :
+  assert property (spy_write || spy_skip |-> spy_write == (spy_write_data != '0));
+
+  a_spy_write_or_skip :
+  assert property (!(spy_write && spy_skip));
+
   // ---------------------------------------------------------------------------
   // Recorded range
   // ---------------------------------------------------------------------------
@@ -204,33 +216,35 @@ module btp_history_checker
 endmodule
 
 bind btp_history btp_history_checker u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .timing_phase(timing.phase),
-    .read_req    (hist.read_req),
-    .read_valid  (hist.read_valid),
-    .current_seq (hist.current_seq),
-    .first_seq   (hist.first_seq),
-    .last_seq    (hist.last_seq),
-    .any_recorded(hist.any_recorded),
-    .recording   (hist.recording),
-    .unfreeze_raw(raw_ctrl.unfreeze_raw),
-    .unfreeze_spy(raw_ctrl.unfreeze_spy),
-    .raw_frozen  (raw_ctrl.raw_frozen),
-    .spy_frozen  (raw_ctrl.spy_frozen),
-    .raw_pos     (raw_ctrl.raw_pos),
-    .raw_pos_xing(raw_ctrl.raw_pos_xing),
-    .spy_pos     (raw_ctrl.spy_pos),
-    .spy_pos_xing(raw_ctrl.spy_pos_xing),
-    .raw_write   (u_raw.write_q),
-    .raw_req     (raw_access.req),
-    .raw_ack     (raw_access.ack),
-    .spy_req     (spy_access.req),
-    .spy_ack     (spy_access.ack),
-    .spy_capture (u_spy.capture),
-    .spy_write   (u_spy.write_q),
-    .spy_we      (spy.we),
-    .spy_energy  (spy.energy),
-    .spy_even    (spy.spy_even),
-    .spy_odd     (spy.spy_odd)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .timing_phase  (timing.phase),
+    .read_req      (hist.read_req),
+    .read_valid    (hist.read_valid),
+    .current_seq   (hist.current_seq),
+    .first_seq     (hist.first_seq),
+    .last_seq      (hist.last_seq),
+    .any_recorded  (hist.any_recorded),
+    .recording     (hist.recording),
+    .unfreeze_raw  (raw_ctrl.unfreeze_raw),
+    .unfreeze_spy  (raw_ctrl.unfreeze_spy),
+    .raw_frozen    (raw_ctrl.raw_frozen),
+    .spy_frozen    (raw_ctrl.spy_frozen),
+    .raw_pos       (raw_ctrl.raw_pos),
+    .raw_pos_xing  (raw_ctrl.raw_pos_xing),
+    .spy_pos       (raw_ctrl.spy_pos),
+    .spy_pos_xing  (raw_ctrl.spy_pos_xing),
+    .raw_write     (u_raw.write_q),
+    .raw_req       (raw_access.req),
+    .raw_ack       (raw_access.ack),
+    .spy_req       (spy_access.req),
+    .spy_ack       (spy_access.ack),
+    .spy_capture   (u_spy.capture),
+    .spy_write     (u_spy.write_q),
+    .spy_we        (spy.we),
+    .spy_energy    (spy.energy),
+    .spy_even      (spy.spy_even),
+    .spy_odd       (spy.spy_odd),
+    .spy_skip      (u_spy.skip_q),
+    .spy_write_data(u_spy.write_data_q)
 );
