@@ -5,7 +5,9 @@
 module btp_history_checker
   import btp_pkg::*;
 #(
-    localparam int unsigned SPY_WORD_W = ENERGY_PORTS * (2 * SPY_W + ENERGY_W)
+    localparam int unsigned SPY_PORT_W = 2 * SPY_W + ENERGY_W,
+    localparam int unsigned SPY_WORD_W = ENERGY_PORTS * SPY_PORT_W,
+    localparam int unsigned SPY_ADDR_W = $clog2(SPY_XINGS * SCHED_CYCLES)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -39,7 +41,10 @@ module btp_history_checker
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
     input logic                                  spy_skip,
-    input logic [  SPY_WORD_W-1:0]               spy_write_data
+    input logic [  SPY_WORD_W-1:0]               spy_write_data,
+    input logic [  SPY_ADDR_W-1:0]               spy_write_addr,
+    input logic [   SPY_POS_W-1:0]               spy_slot_pos,
+    input logic [     SCHED_W-1:0]               spy_slot_sched
 );
 
   localparam int unsigned ACK_BOUND = 12;
@@ -115,7 +120,8 @@ module btp_history_checker
   // ---------------------------------------------------------------------------
   // A word that carries only zeros, as every word of masked channels does,
   // must not reach the RAM. Any other captured word is written.
-  logic spy_word_nonzero;
+  logic                  spy_word_nonzero;
+  logic [SPY_WORD_W-1:0] spy_word;
 
   always_comb begin
     spy_word_nonzero = 1'b0;
@@ -123,6 +129,15 @@ module btp_history_checker
       if (spy_we[port] && ((spy_energy[port] != '0) || (spy_even[port] != '0)
                            || (spy_odd[port] != '0))) begin
         spy_word_nonzero = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    spy_word = '0;
+    for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+      if (spy_we[port]) begin
+        spy_word[port*SPY_PORT_W+:SPY_PORT_W] = {spy_odd[port], spy_even[port], spy_energy[port]};
       end
     end
   end
@@ -140,6 +155,14 @@ module btp_history_checker
 
   a_spy_write_or_skip :
   assert property (!(spy_write && spy_skip));
+
+  // The RAM gets the captured word at the word whose map bit is set
+  a_spy_word_written :
+  assert property (spy_write |-> spy_write_data == $past(spy_word));
+
+  a_spy_address_matches_map :
+  assert property (spy_write |-> 32'(spy_write_addr) == 32'(spy_slot_pos) * SCHED_CYCLES
+                   + 32'(spy_slot_sched));
 
   // ---------------------------------------------------------------------------
   // Recorded range
@@ -246,5 +269,8 @@ bind btp_history btp_history_checker u_checker (
     .spy_even      (spy.spy_even),
     .spy_odd       (spy.spy_odd),
     .spy_skip      (u_spy.skip_q),
-    .spy_write_data(u_spy.write_data_q)
+    .spy_write_data(u_spy.write_data_q),
+    .spy_write_addr(u_spy.write_addr_q),
+    .spy_slot_pos  (u_spy.slot_pos_q),
+    .spy_slot_sched(u_spy.slot_sched_q)
 );
