@@ -184,7 +184,7 @@ the specification. It found the cases of the following table.
      - Every tile of a RAM shared one gated clock, so each LUT access clocked
        all sixteen tiles of its bank.
      - Serious
-     - Each tile row has its own clock gate, enabled by the access and the row
+     - Each macro has its own clock gate, enabled by the access and the row
        select.
      - ``make test-asap7``, whose macro models flag a clock edge without
        ``ce_in``

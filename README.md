@@ -163,8 +163,8 @@ following table.
 |---|---|
 | Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 560,000-cell netlist needs about 14 GB free, which the shared 24 GB machine never had, so there is no activity and no figure. This is the fourth attempt without a figure. The scripts were checked on a three-cell netlist, where they annotated every net and flop output and failed on a SAIF under the wrong scope. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
 | Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and ingress, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
-| Macro clock skew in the history layout | `btp_sram_sp` has one clock gate per row of macros, and a history row of 7 to 10 macros spreads across the die, so the gated clock reached the macros about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. The history run sets tighter clock-tree clusters in `syn/config.mk`, which closed hold before routing. A gate per macro would remove the cause in the RTL. |
-| Spy history setup margin | After global route the tightest history path, from `spy_we` through the 240-bit any-nonzero OR of a spy word into its clock-gate enable, had +19.6 ps at WC. It may turn negative once routed. |
+| History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
+| Spy data register clocked for zero words | The 240-bit any-nonzero OR of a spy word no longer feeds the data register's clock-gate enable, which now comes from registers (475.8 ps at the slow corner before placement, against 949.4 ps for the OR). The OR now feeds only the write and skip flops. The data register therefore also loads words that are zero, which adds clock power when many channels are masked or quiet. No test reads spy words written after an unfreeze, so a gate enable that misses the resume is caught only by the history checker in `raw_freeze`. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. A build of the current small netlist was stopped after 48 minutes at 3.3 GB for lack of memory, and the large netlist build never had the 14 GB it needs. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. |
