@@ -261,14 +261,57 @@ while a frame is in progress is ignored.
 Control
 =======
 
-The control unit has five parts. The APB slave (``u_apb``) decodes the
+The control unit has six parts. The APB slave (``u_apb``) decodes the
 register map and registers the read data in the setup cycle. The memory
 windows (``u_windows``) decode the LUT, test-memory and history windows and
-pass each access over its ``btp_mem_if``. The configuration registers
-(``u_regs``) hold every configuration field in a ``btp_tmr_reg``, with a
-free-running counter that gives the scrub strobe every 1,024 cycles. The status
+pass each access over its ``btp_mem_if``. The global configuration registers
+(``u_regs``) hold every field that is not per channel in a ``btp_tmr_reg``,
+with a free-running counter that gives the scrub strobe every 1,024 cycles and
+the count ``TMR_ERR_COUNT``. One channel tile per channel (``g_tile[c].u_tile``,
+module ``btp_ctrl_tile``) holds the configuration of that channel. The status
 registers (``u_status``) hold the overflow flag and count and the bank-swap
 request, and the crossing timer (``u_timer``) holds the rest of the status.
+
+Channel tiles
+-------------
+
+A tile holds ``CH_CFG`` of its channel in ``u_channel`` and the eight taps of
+each coefficient bank in ``g_bank[b].u_coef``, three ``btp_tmr_reg``
+instances in all. The tile keeps its hierarchy through synthesis, and its
+channel number is an input port tied at the instance, so all tiles hold the
+same logic and can be placed as a row of identical blocks. The voted fields
+go from each tile straight to ``btp_cfg_if``.
+
+The tiles share two buses from the slave, given in the following table.
+Each tile decodes its own channel from the register index.
+
+.. table:: Tile buses
+
+   ============  ==============  ================================================
+   Bus           Cycle           Signals
+   ============  ==============  ================================================
+   Write         Access cycle    ``channel_write``, ``coef_write``, ``write_index``
+                                 (index registered in the setup cycle),
+                                 ``write_data`` (``pwdata``)
+   Read          Setup cycle     ``channel_read``, ``coef_read``, ``read_index``
+                                 (from ``paddr``)
+   Scrub         Every 1,024     ``scrub`` from ``u_regs``, one ``mismatch`` per
+                 cycles          tile back to it
+   ============  ==============  ================================================
+
+The taps of one bank share one register, so a tap write merges the written
+tap into the voted set of that bank inside the tile. Each tile returns one
+32-bit read word, which is zero unless the tile is addressed by a register
+read, and control ORs the words of all tiles into the read data of the slave.
+This path runs from ``paddr`` in the setup cycle to the read-data register
+and is about as deep as a 64-way multiplexer: a 6-bit compare, a 16-way tap
+select and a 64-input OR. It cannot take a register stage, because a register
+read completes in its first access cycle. ``u_regs`` ORs the tile mismatches
+with those of the global registers, so a scrub that finds a mismatch anywhere
+counts once.
+
+Memory windows and responses
+----------------------------
 
 The LUT, the test memory and the two histories share one port module,
 ``btp_ctrl_mem_port``. The LUT port is always allowed and launches its request
@@ -294,9 +337,11 @@ cycle sees ``rst_n`` low gives no pulse and completes with PSLVERR, which is
 added to the registered response in that cycle.
 
 The register MASK0 is the instance ``u_control.u_regs.u_mask0`` of
-``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits. Each copy is a
-``btp_tmr_copy`` instance ``g_copy[i].u_copy`` whose flops are ``value_q``.
-Testbenches flip one copy to check the voter, the scrub and ``TMR_ERR_COUNT``.
+``btp_tmr_reg`` in ``btp_top``, with ``min(32, channels)`` bits, and bank ``b``
+of channel ``c`` is ``u_control.g_tile[c].u_tile.g_bank[b].u_coef``, with tap
+``k`` on bits ``[10k +: 10]``. Each copy is a ``btp_tmr_copy`` instance
+``g_copy[i].u_copy`` whose flops are ``value_q``.
+Testbenches flip single copies to check the voter, the scrub and ``TMR_ERR_COUNT``.
 Each copy is a module of its own with ``keep_hierarchy``, because synthesis
 merged three identical copies inside one module into a single flop.
 

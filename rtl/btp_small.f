@@ -43,6 +43,7 @@ rtl/control/btp_ctrl_mem_port.sv
 rtl/control/btp_ctrl_windows.sv
 rtl/control/btp_ctrl_apb.sv
 rtl/control/btp_ctrl_regs.sv
+rtl/control/btp_ctrl_tile.sv
 rtl/control/btp_status_regs.sv
 rtl/control/btp_xing_timer.sv
 rtl/control/btp_control.sv

@@ -34,79 +34,85 @@ module btp_control
 );
 
   localparam int unsigned COUNT_W = 32;
+  localparam int unsigned INDEX_W = 10;
 
   // ---------------------------------------------------------------------------
   // Timer and register file links
   // ---------------------------------------------------------------------------
-  logic                                      locked_next;
-  logic                                      resync_pending_next;
-  logic                                      misaligned_next;
-  logic                                      input_error_next;
-  logic                                      cmd_error_next;
-  logic [      XING_W-1:0]                   xing_num_next;
-  logic [     COUNT_W-1:0]                   misalign_count_next;
-  logic [     COUNT_W-1:0]                   input_err_count_next;
-  logic [     COUNT_W-1:0]                   cmd_err_count_next;
-  logic [     COUNT_W-1:0]                   l1a_count_next;
-  logic                                      swap_boundary;
-  logic                                      clear_misaligned;
-  logic                                      clear_input_error;
-  logic                                      clear_cmd_error;
-  logic                                      clear_misalign_count;
-  logic                                      clear_input_err_count;
-  logic                                      clear_cmd_err_count;
-  logic                                      clear_l1a_count;
-  logic [      XING_W-1:0]                   orbit_len;
-  logic [      XING_W-1:0]                   bcr_offset;
-  logic                                      bank;
+  logic                                    locked_next;
+  logic                                    resync_pending_next;
+  logic                                    misaligned_next;
+  logic                                    input_error_next;
+  logic                                    cmd_error_next;
+  logic [      XING_W-1:0]                 xing_num_next;
+  logic [     COUNT_W-1:0]                 misalign_count_next;
+  logic [     COUNT_W-1:0]                 input_err_count_next;
+  logic [     COUNT_W-1:0]                 cmd_err_count_next;
+  logic [     COUNT_W-1:0]                 l1a_count_next;
+  logic                                    swap_boundary;
+  logic                                    clear_misaligned;
+  logic                                    clear_input_error;
+  logic                                    clear_cmd_error;
+  logic                                    clear_misalign_count;
+  logic                                    clear_input_err_count;
+  logic                                    clear_cmd_err_count;
+  logic                                    clear_l1a_count;
+  logic [      XING_W-1:0]                 orbit_len;
+  logic [      XING_W-1:0]                 bcr_offset;
+  logic                                    bank;
 
   // Configuration writes
-  logic                                      mask0_write;
-  logic                                      mask1_write;
-  logic                                      orbit_len_write;
-  logic                                      bcr_offset_write;
-  logic                                      lane_mode_write;
-  logic                                      readout_cfg_write;
-  logic                                      freeze_cfg_write;
-  logic                                      playback_cfg_write;
-  logic [   NUM_LANES-1:0]                   lane_const_write;
-  logic [NUM_CHANNELS-1:0]                   channel_write;
-  logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write;
-  logic                                      tmr_count_clear;
-  logic [  APB_DATA_W-1:0]                   write_data;
-  logic [  LOOKBACK_W-1:0]                   write_lookback;
-  logic [  NSAMPLES_W-1:0]                   write_nsamples;
-  logic                                      write_freeze_raw;
-  logic                                      write_freeze_spy;
-  logic [ TEST_XING_W-1:0]                   write_last_xing;
-  logic                                      write_loop;
-  logic [  PEDESTAL_W-1:0]                   write_pedestal;
-  logic                                      write_phase_sel;
-  logic [     DELAY_W-1:0]                   write_delay;
-  logic [     SCALE_W-1:0]                   write_scale;
-  logic [        TAPS-1:0][      COEF_W-1:0] write_coefs;
-  logic [     COUNT_W-1:0]                   tmr_err_count_next;
+  logic                                    mask0_write;
+  logic                                    mask1_write;
+  logic                                    orbit_len_write;
+  logic                                    bcr_offset_write;
+  logic                                    lane_mode_write;
+  logic                                    readout_cfg_write;
+  logic                                    freeze_cfg_write;
+  logic                                    playback_cfg_write;
+  logic [   NUM_LANES-1:0]                 lane_const_write;
+  logic                                    tmr_count_clear;
+  logic [  APB_DATA_W-1:0]                 write_data;
+  logic [  LOOKBACK_W-1:0]                 write_lookback;
+  logic [  NSAMPLES_W-1:0]                 write_nsamples;
+  logic                                    write_freeze_raw;
+  logic                                    write_freeze_spy;
+  logic [ TEST_XING_W-1:0]                 write_last_xing;
+  logic                                    write_loop;
+  logic [     COUNT_W-1:0]                 tmr_err_count_next;
+
+  // Channel tiles
+  logic                                    channel_write;
+  logic                                    coef_write;
+  logic [     INDEX_W-1:0]                 write_index;
+  logic                                    channel_read;
+  logic                                    coef_read;
+  logic [     INDEX_W-1:0]                 read_index;
+  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] tile_data;
+  logic [  APB_DATA_W-1:0]                 tile_rdata;
+  logic                                    scrub;
+  logic [NUM_CHANNELS-1:0]                 channel_mismatch;
 
   // Status flags and counters
-  logic                                      overflow_next;
-  logic [     COUNT_W-1:0]                   overflow_count_next;
-  logic                                      swap_pending;
-  logic                                      bank_swap;
-  logic                                      clear_overflow;
-  logic                                      clear_overflow_count;
-  logic                                      swap_request;
+  logic                                    overflow_next;
+  logic [     COUNT_W-1:0]                 overflow_count_next;
+  logic                                    swap_pending;
+  logic                                    bank_swap;
+  logic                                    clear_overflow;
+  logic                                    clear_overflow_count;
+  logic                                    swap_request;
 
   // Memory windows
-  logic                                      window_hit;
-  logic                                      window_fault;
-  logic                                      window_start;
-  logic                                      window_done;
-  logic                                      window_error;
-  logic [  APB_DATA_W-1:0]                   window_rdata;
-  logic                                      window_refused;
-  logic                                      apb_ready;
-  logic                                      apb_error;
-  logic [  APB_DATA_W-1:0]                   apb_rdata;
+  logic                                    window_hit;
+  logic                                    window_fault;
+  logic                                    window_start;
+  logic                                    window_done;
+  logic                                    window_error;
+  logic [  APB_DATA_W-1:0]                 window_rdata;
+  logic                                    window_refused;
+  logic                                    apb_ready;
+  logic                                    apb_error;
+  logic [  APB_DATA_W-1:0]                 apb_rdata;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -173,8 +179,6 @@ module btp_control
       .freeze_cfg_write     (freeze_cfg_write),
       .playback_cfg_write   (playback_cfg_write),
       .lane_const_write     (lane_const_write),
-      .channel_write        (channel_write),
-      .coef_write           (coef_write),
       .tmr_count_clear      (tmr_count_clear),
       .write_data           (write_data),
       .write_lookback       (write_lookback),
@@ -183,17 +187,14 @@ module btp_control
       .write_freeze_spy     (write_freeze_spy),
       .write_last_xing      (write_last_xing),
       .write_loop           (write_loop),
-      .write_pedestal       (write_pedestal),
-      .write_phase_sel      (write_phase_sel),
-      .write_delay          (write_delay),
-      .write_scale          (write_scale),
-      .write_coefs          (write_coefs),
+      .channel_write        (channel_write),
+      .coef_write           (coef_write),
+      .write_index          (write_index),
+      .channel_read         (channel_read),
+      .coef_read            (coef_read),
+      .read_index           (read_index),
+      .tile_rdata           (tile_rdata),
       .mask                 (cfg.mask),
-      .pedestal             (cfg.pedestal),
-      .phase_sel            (cfg.phase_sel),
-      .delay                (cfg.delay),
-      .scale                (cfg.scale),
-      .coef                 (cfg.coef),
       .lane_mode            (cfg.lane_mode),
       .lane_const           (cfg.lane_const),
       .orbit_len            (orbit_len),
@@ -251,7 +252,7 @@ module btp_control
   assign prdata     = refuse_now ? '0 : apb_rdata;
 
   // ---------------------------------------------------------------------------
-  // Configuration registers
+  // Global configuration registers
   // ---------------------------------------------------------------------------
   btp_ctrl_regs u_regs (
       .clk                 (clk),
@@ -266,8 +267,6 @@ module btp_control
       .freeze_cfg_write    (freeze_cfg_write),
       .playback_cfg_write  (playback_cfg_write),
       .lane_const_write    (lane_const_write),
-      .channel_write       (channel_write),
-      .coef_write          (coef_write),
       .tmr_count_clear     (tmr_count_clear),
       .write_data          (write_data),
       .write_lookback      (write_lookback),
@@ -276,19 +275,11 @@ module btp_control
       .write_freeze_spy    (write_freeze_spy),
       .write_last_xing     (write_last_xing),
       .write_loop          (write_loop),
-      .write_pedestal      (write_pedestal),
-      .write_phase_sel     (write_phase_sel),
-      .write_delay         (write_delay),
-      .write_scale         (write_scale),
-      .write_coefs         (write_coefs),
       .bank_swap           (bank_swap),
+      .scrub               (scrub),
+      .channel_mismatch    (channel_mismatch),
       .mask                (cfg.mask),
       .mask_next           (cfg.mask_next),
-      .pedestal            (cfg.pedestal),
-      .phase_sel           (cfg.phase_sel),
-      .delay               (cfg.delay),
-      .scale               (cfg.scale),
-      .coef                (cfg.coef),
       .lane_mode           (cfg.lane_mode),
       .lane_const          (cfg.lane_const),
       .orbit_len           (orbit_len),
@@ -302,6 +293,46 @@ module btp_control
       .loop                (play.loop),
       .tmr_err_count_next  (tmr_err_count_next)
   );
+
+  // ---------------------------------------------------------------------------
+  // Channel tiles
+  // ---------------------------------------------------------------------------
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_tile
+    logic [BANKS-1:0][TAPS-1:0][COEF_W-1:0] coef;
+
+    btp_ctrl_tile u_tile (
+        .clk          (clk),
+        .presetn      (presetn),
+        .channel      (CH_IDX_W'(channel)),
+        .channel_write(channel_write),
+        .coef_write   (coef_write),
+        .write_index  (write_index),
+        .write_data   (write_data),
+        .channel_read (channel_read),
+        .coef_read    (coef_read),
+        .read_index   (read_index),
+        .read_data    (tile_data[channel]),
+        .scrub        (scrub),
+        .mismatch     (channel_mismatch[channel]),
+        .pedestal     (cfg.pedestal[channel]),
+        .phase_sel    (cfg.phase_sel[channel]),
+        .delay        (cfg.delay[channel]),
+        .scale        (cfg.scale[channel]),
+        .coef         (coef)
+    );
+
+    for (genvar coef_bank = 0; coef_bank < BANKS; coef_bank++) begin : g_bank
+      assign cfg.coef[coef_bank][channel] = coef[coef_bank];
+    end
+  end
+
+  // Every word but the addressed tile's is zero
+  always_comb begin
+    tile_rdata = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      tile_rdata = tile_rdata | tile_data[channel];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Status flags and counters

@@ -5,7 +5,8 @@
 module btp_ctrl_apb
   import btp_pkg::*;
 #(
-    localparam int unsigned COUNT_W = 32
+    localparam int unsigned COUNT_W = 32,
+    localparam int unsigned INDEX_W = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -75,48 +76,45 @@ module btp_ctrl_apb
     output logic clear_l1a_count,
 
     // Configuration writes in the access cycle
-    output logic                                      mask0_write,
-    output logic                                      mask1_write,
-    output logic                                      orbit_len_write,
-    output logic                                      bcr_offset_write,
-    output logic                                      lane_mode_write,
-    output logic                                      readout_cfg_write,
-    output logic                                      freeze_cfg_write,
-    output logic                                      playback_cfg_write,
-    output logic [   NUM_LANES-1:0]                   lane_const_write,
-    output logic [NUM_CHANNELS-1:0]                   channel_write,
-    output logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write,
-    output logic                                      tmr_count_clear,
-    output logic [  APB_DATA_W-1:0]                   write_data,
-    output logic [  LOOKBACK_W-1:0]                   write_lookback,
-    output logic [  NSAMPLES_W-1:0]                   write_nsamples,
-    output logic                                      write_freeze_raw,
-    output logic                                      write_freeze_spy,
-    output logic [ TEST_XING_W-1:0]                   write_last_xing,
-    output logic                                      write_loop,
-    output logic [  PEDESTAL_W-1:0]                   write_pedestal,
-    output logic                                      write_phase_sel,
-    output logic [     DELAY_W-1:0]                   write_delay,
-    output logic [     SCALE_W-1:0]                   write_scale,
-    output logic [        TAPS-1:0][      COEF_W-1:0] write_coefs,
+    output logic                   mask0_write,
+    output logic                   mask1_write,
+    output logic                   orbit_len_write,
+    output logic                   bcr_offset_write,
+    output logic                   lane_mode_write,
+    output logic                   readout_cfg_write,
+    output logic                   freeze_cfg_write,
+    output logic                   playback_cfg_write,
+    output logic [  NUM_LANES-1:0] lane_const_write,
+    output logic                   tmr_count_clear,
+    output logic [ APB_DATA_W-1:0] write_data,
+    output logic [ LOOKBACK_W-1:0] write_lookback,
+    output logic [ NSAMPLES_W-1:0] write_nsamples,
+    output logic                   write_freeze_raw,
+    output logic                   write_freeze_spy,
+    output logic [TEST_XING_W-1:0] write_last_xing,
+    output logic                   write_loop,
 
-    // Voted configuration
-    input logic [NUM_CHANNELS-1:0]                                         mask,
-    input logic [NUM_CHANNELS-1:0][  PEDESTAL_W-1:0]                       pedestal,
-    input logic [NUM_CHANNELS-1:0]                                         phase_sel,
-    input logic [NUM_CHANNELS-1:0][     DELAY_W-1:0]                       delay,
-    input logic [NUM_CHANNELS-1:0][     SCALE_W-1:0]                       scale,
-    input logic [       BANKS-1:0][NUM_CHANNELS-1:0][TAPS-1:0][COEF_W-1:0] coef,
-    input logic [   NUM_LANES-1:0][ LANE_MODE_W-1:0]                       lane_mode,
-    input logic [   NUM_LANES-1:0][LANE_CONST_W-1:0]                       lane_const,
-    input logic [      XING_W-1:0]                                         orbit_len,
-    input logic [      XING_W-1:0]                                         bcr_offset,
-    input logic                                                            bank,
-    input logic [  LOOKBACK_W-1:0]                                         lookback,
-    input logic [  NSAMPLES_W-1:0]                                         nsamples,
-    input logic                                                            freeze_raw_on_accept,
-    input logic                                                            freeze_spy_on_accept,
-    input logic [     COUNT_W-1:0]                                         tmr_err_count_next,
+    // Channel tiles: writes in the access cycle, reads in the setup cycle
+    output logic                  channel_write,
+    output logic                  coef_write,
+    output logic [   INDEX_W-1:0] write_index,
+    output logic                  channel_read,
+    output logic                  coef_read,
+    output logic [   INDEX_W-1:0] read_index,
+    input  logic [APB_DATA_W-1:0] tile_rdata,
+
+    // Voted global configuration
+    input logic [NUM_CHANNELS-1:0]                   mask,
+    input logic [   NUM_LANES-1:0][ LANE_MODE_W-1:0] lane_mode,
+    input logic [   NUM_LANES-1:0][LANE_CONST_W-1:0] lane_const,
+    input logic [      XING_W-1:0]                   orbit_len,
+    input logic [      XING_W-1:0]                   bcr_offset,
+    input logic                                      bank,
+    input logic [  LOOKBACK_W-1:0]                   lookback,
+    input logic [  NSAMPLES_W-1:0]                   nsamples,
+    input logic                                      freeze_raw_on_accept,
+    input logic                                      freeze_spy_on_accept,
+    input logic [     COUNT_W-1:0]                   tmr_err_count_next,
 
     // Status flags and counters
     input  logic               overflow_next,
@@ -133,8 +131,6 @@ module btp_ctrl_apb
   // ---------------------------------------------------------------------------
   localparam int unsigned REGION_W = 8;
   localparam int unsigned OFFSET_W = 12;
-  localparam int unsigned INDEX_W = OFFSET_W - 2;
-  localparam int unsigned CH_SEL_W = $clog2(NUM_CHANNELS);
   localparam int unsigned MASK_WORDS_W = 2 * APB_DATA_W;
 
   localparam logic [REGION_W-1:0] REGION_GLOBAL = 8'h00;
@@ -209,12 +205,6 @@ module btp_ctrl_apb
   localparam int unsigned PLAYBACK_START_BIT = 1;
   localparam int unsigned PLAYBACK_STOP_BIT = 2;
 
-  // CH_CFG fields
-  localparam int unsigned CH_PEDESTAL_LSB = 0;
-  localparam int unsigned CH_PHASE_SEL_BIT = 12;
-  localparam int unsigned CH_DELAY_LSB = 16;
-  localparam int unsigned CH_SCALE_LSB = 20;
-
   typedef enum logic [2:0] {
     TARGET_NONE,
     TARGET_GLOBAL,
@@ -226,25 +216,21 @@ module btp_ctrl_apb
   // ---------------------------------------------------------------------------
   // Setup-cycle decode
   // ---------------------------------------------------------------------------
-  logic                                   setup;
-  logic    [    REGION_W-1:0]             region;
-  logic    [    OFFSET_W-1:0]             offset;
-  logic    [     INDEX_W-1:0]             index;
-  logic                                   aligned;
-  logic                                   channel_in_range;
-  logic                                   coef_in_range;
-  target_e                                target;
-  logic                                   global_hit;
-  logic                                   global_writable;
-  logic                                   value_error;
-  logic                                   access_error;
-  logic    [  APB_DATA_W-1:0]             global_rdata;
-  logic    [    CH_SEL_W-1:0]             channel_select;
-  logic    [  APB_DATA_W-1:0]             channel_rdata;
-  logic    [        TAPS-1:0][COEF_W-1:0] coef_group;
-  logic    [  APB_DATA_W-1:0]             coef_rdata;
-  logic    [  APB_DATA_W-1:0]             read_data;
-  logic    [MASK_WORDS_W-1:0]             mask_words;
+  logic                       setup;
+  logic    [    REGION_W-1:0] region;
+  logic    [    OFFSET_W-1:0] offset;
+  logic    [     INDEX_W-1:0] index;
+  logic                       aligned;
+  logic                       channel_in_range;
+  logic                       coef_in_range;
+  target_e                    target;
+  logic                       global_hit;
+  logic                       global_writable;
+  logic                       value_error;
+  logic                       access_error;
+  logic    [  APB_DATA_W-1:0] global_rdata;
+  logic    [  APB_DATA_W-1:0] read_data;
+  logic    [MASK_WORDS_W-1:0] mask_words;
 
   assign setup = presetn && psel && !penable;
   assign region = paddr[APB_ADDR_W-1-:REGION_W];
@@ -388,26 +374,16 @@ module btp_ctrl_apb
     endcase
   end
 
-  // Channel and coefficient registers
-  assign channel_select = paddr[2+:CH_SEL_W];
-
-  always_comb begin
-    channel_rdata                              = '0;
-    channel_rdata[CH_PEDESTAL_LSB+:PEDESTAL_W] = pedestal[channel_select];
-    channel_rdata[CH_PHASE_SEL_BIT]            = phase_sel[channel_select];
-    channel_rdata[CH_DELAY_LSB+:DELAY_W]       = delay[channel_select];
-    channel_rdata[CH_SCALE_LSB+:SCALE_W]       = scale[channel_select];
-  end
-
-  assign coef_group = coef[paddr[11]][paddr[5+:CH_SEL_W]];
-  assign coef_rdata = APB_DATA_W'(coef_group[paddr[4:2]]);
+  // Channel and coefficient registers, from the word of the addressed tile
+  assign channel_read = setup && !pwrite && (target == TARGET_CHANNEL);
+  assign coef_read    = setup && !pwrite && (target == TARGET_COEF);
+  assign read_index   = index;
 
   always_comb begin
     case (target)
-      TARGET_GLOBAL:  read_data = global_rdata;
-      TARGET_CHANNEL: read_data = channel_rdata;
-      TARGET_COEF:    read_data = coef_rdata;
-      default:        read_data = '0;
+      TARGET_GLOBAL:               read_data = global_rdata;
+      TARGET_CHANNEL, TARGET_COEF: read_data = tile_rdata;
+      default:                     read_data = '0;
     endcase
   end
 
@@ -431,25 +407,22 @@ module btp_ctrl_apb
   // ---------------------------------------------------------------------------
   // Decode registers
   // ---------------------------------------------------------------------------
-  target_e                           target_q;
-  logic                              write_q;
-  logic                              error_q;
-  logic    [INDEX_W-1:0]             index_q;
-  logic    [   TAPS-1:0][COEF_W-1:0] coef_group_q;
+  target_e               target_q;
+  logic                  write_q;
+  logic                  error_q;
+  logic    [INDEX_W-1:0] index_q;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
-      target_q     <= TARGET_NONE;
-      write_q      <= 1'b0;
-      error_q      <= 1'b0;
-      index_q      <= '0;
-      coef_group_q <= '0;
+      target_q <= TARGET_NONE;
+      write_q  <= 1'b0;
+      error_q  <= 1'b0;
+      index_q  <= '0;
     end else if (setup) begin
-      target_q     <= target;
-      write_q      <= pwrite;
-      error_q      <= access_error;
-      index_q      <= index;
-      coef_group_q <= coef_group;
+      target_q <= target;
+      write_q  <= pwrite;
+      error_q  <= access_error;
+      index_q  <= index;
     end
   end
 
@@ -522,9 +495,9 @@ module btp_ctrl_apb
   assign write_cycle  = presetn && pready_q && write_q && !error_q;
   assign global_write = write_cycle && (target_q == TARGET_GLOBAL);
 
-  function automatic logic global_at(input logic [INDEX_W-1:0] write_index,
+  function automatic logic global_at(input logic [INDEX_W-1:0] access_index,
                                      input logic [OFFSET_W-1:0] register_offset);
-    return {write_index, 2'b00} == register_offset;
+    return {access_index, 2'b00} == register_offset;
   endfunction
 
   assign clear_misaligned = global_write && global_at(
@@ -564,15 +537,10 @@ module btp_ctrl_apb
     );
   end
 
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel_write
-    assign channel_write[channel] = write_cycle && (target_q == TARGET_CHANNEL)
-                                 && (index_q[CH_SEL_W-1:0] == CH_SEL_W'(channel));
-    for (genvar coef_bank = 0; coef_bank < BANKS; coef_bank++) begin : g_bank
-      assign coef_write[coef_bank][channel] = write_cycle && (target_q == TARGET_COEF)
-                                           && (index_q[9] == 1'(coef_bank))
-                                           && (index_q[3+:CH_SEL_W] == CH_SEL_W'(channel));
-    end
-  end
+  // Each tile decodes its own channel from the index
+  assign channel_write    = write_cycle && (target_q == TARGET_CHANNEL);
+  assign coef_write       = write_cycle && (target_q == TARGET_COEF);
+  assign write_index      = index_q;
 
   // Write fields
   assign write_data       = pwdata;
@@ -580,17 +548,6 @@ module btp_ctrl_apb
   assign write_freeze_spy = pwdata[FREEZE_SPY_BIT];
   assign write_last_xing  = pwdata[PLAYBACK_XINGS_LSB+:TEST_XING_W];
   assign write_loop       = pwdata[PLAYBACK_LOOP_BIT];
-  assign write_pedestal   = pwdata[CH_PEDESTAL_LSB+:PEDESTAL_W];
-  assign write_phase_sel  = pwdata[CH_PHASE_SEL_BIT];
-  assign write_delay      = pwdata[CH_DELAY_LSB+:DELAY_W];
-  assign write_scale      = pwdata[CH_SCALE_LSB+:SCALE_W];
-
-  // The taps of one channel and bank share a register, so a tap write merges
-  // into the set captured in the setup cycle.
-  always_comb begin
-    write_coefs               = coef_group_q;
-    write_coefs[index_q[2:0]] = pwdata[COEF_W-1:0];
-  end
 
   // ---------------------------------------------------------------------------
   // Freeze commands

@@ -1,5 +1,5 @@
 // =============================================================================
-// btp_ctrl_regs.sv : triplicated configuration registers, scrub and error count
+// btp_ctrl_regs.sv : triplicated global registers, scrub and error count
 // =============================================================================
 
 module btp_ctrl_regs
@@ -12,53 +12,45 @@ module btp_ctrl_regs
     input logic presetn,
 
     // Writes in the access cycle
-    input logic                                      mask0_write,
-    input logic                                      mask1_write,
-    input logic                                      orbit_len_write,
-    input logic                                      bcr_offset_write,
-    input logic                                      lane_mode_write,
-    input logic                                      readout_cfg_write,
-    input logic                                      freeze_cfg_write,
-    input logic                                      playback_cfg_write,
-    input logic [   NUM_LANES-1:0]                   lane_const_write,
-    input logic [NUM_CHANNELS-1:0]                   channel_write,
-    input logic [       BANKS-1:0][NUM_CHANNELS-1:0] coef_write,
-    input logic                                      tmr_count_clear,
-    input logic [  APB_DATA_W-1:0]                   write_data,
-    input logic [  LOOKBACK_W-1:0]                   write_lookback,
-    input logic [  NSAMPLES_W-1:0]                   write_nsamples,
-    input logic                                      write_freeze_raw,
-    input logic                                      write_freeze_spy,
-    input logic [ TEST_XING_W-1:0]                   write_last_xing,
-    input logic                                      write_loop,
-    input logic [  PEDESTAL_W-1:0]                   write_pedestal,
-    input logic                                      write_phase_sel,
-    input logic [     DELAY_W-1:0]                   write_delay,
-    input logic [     SCALE_W-1:0]                   write_scale,
-    input logic [        TAPS-1:0][      COEF_W-1:0] write_coefs,
+    input logic                   mask0_write,
+    input logic                   mask1_write,
+    input logic                   orbit_len_write,
+    input logic                   bcr_offset_write,
+    input logic                   lane_mode_write,
+    input logic                   readout_cfg_write,
+    input logic                   freeze_cfg_write,
+    input logic                   playback_cfg_write,
+    input logic [  NUM_LANES-1:0] lane_const_write,
+    input logic                   tmr_count_clear,
+    input logic [ APB_DATA_W-1:0] write_data,
+    input logic [ LOOKBACK_W-1:0] write_lookback,
+    input logic [ NSAMPLES_W-1:0] write_nsamples,
+    input logic                   write_freeze_raw,
+    input logic                   write_freeze_spy,
+    input logic [TEST_XING_W-1:0] write_last_xing,
+    input logic                   write_loop,
 
     // Bank toggle at the swap boundary
     input logic bank_swap,
 
+    // Scrub strobe to the channel tiles, and their mismatch flags
+    output logic                    scrub,
+    input  logic [NUM_CHANNELS-1:0] channel_mismatch,
+
     // Voted configuration
-    output logic [NUM_CHANNELS-1:0]                                         mask,
-    output logic [NUM_CHANNELS-1:0]                                         mask_next,
-    output logic [NUM_CHANNELS-1:0][  PEDESTAL_W-1:0]                       pedestal,
-    output logic [NUM_CHANNELS-1:0]                                         phase_sel,
-    output logic [NUM_CHANNELS-1:0][     DELAY_W-1:0]                       delay,
-    output logic [NUM_CHANNELS-1:0][     SCALE_W-1:0]                       scale,
-    output logic [       BANKS-1:0][NUM_CHANNELS-1:0][TAPS-1:0][COEF_W-1:0] coef,
-    output logic [   NUM_LANES-1:0][ LANE_MODE_W-1:0]                       lane_mode,
-    output logic [   NUM_LANES-1:0][LANE_CONST_W-1:0]                       lane_const,
-    output logic [      XING_W-1:0]                                         orbit_len,
-    output logic [      XING_W-1:0]                                         bcr_offset,
-    output logic                                                            bank,
-    output logic [  LOOKBACK_W-1:0]                                         lookback,
-    output logic [  NSAMPLES_W-1:0]                                         nsamples,
-    output logic                                                            freeze_raw_on_accept,
-    output logic                                                            freeze_spy_on_accept,
-    output logic [ TEST_XING_W-1:0]                                         last_xing,
-    output logic                                                            loop,
+    output logic [NUM_CHANNELS-1:0]                   mask,
+    output logic [NUM_CHANNELS-1:0]                   mask_next,
+    output logic [   NUM_LANES-1:0][ LANE_MODE_W-1:0] lane_mode,
+    output logic [   NUM_LANES-1:0][LANE_CONST_W-1:0] lane_const,
+    output logic [      XING_W-1:0]                   orbit_len,
+    output logic [      XING_W-1:0]                   bcr_offset,
+    output logic                                      bank,
+    output logic [  LOOKBACK_W-1:0]                   lookback,
+    output logic [  NSAMPLES_W-1:0]                   nsamples,
+    output logic                                      freeze_raw_on_accept,
+    output logic                                      freeze_spy_on_accept,
+    output logic [ TEST_XING_W-1:0]                   last_xing,
+    output logic                                      loop,
 
     // TMR_ERR_COUNT as it will read in the next cycle
     output logic [COUNT_W-1:0] tmr_err_count_next
@@ -70,8 +62,6 @@ module btp_ctrl_regs
   localparam int unsigned MASK0_W = (NUM_CHANNELS < 32) ? NUM_CHANNELS : 32;
   localparam int unsigned MASK1_W = (NUM_CHANNELS > 32) ? NUM_CHANNELS - 32 : 1;
   localparam int unsigned LANE_MODES_W = NUM_LANES * LANE_MODE_W;
-  localparam int unsigned CH_CFG_W = SCALE_W + DELAY_W + 1 + PEDESTAL_W;
-  localparam int unsigned COEF_SET_W = TAPS * COEF_W;
   localparam int unsigned READOUT_W = NSAMPLES_W + LOOKBACK_W;
   localparam int unsigned FREEZE_CFG_W = 2;
   localparam int unsigned FREEZE_RAW_BIT = 0;
@@ -86,7 +76,6 @@ module btp_ctrl_regs
   // Scrub
   // ---------------------------------------------------------------------------
   logic [SCRUB_W-1:0] scrub_count_q;
-  logic               scrub;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
@@ -275,62 +264,13 @@ module btp_ctrl_regs
   assign mask_next  = presetn ? NUM_CHANNELS'({mask1_next, mask0_next}) : '1;
 
   // ---------------------------------------------------------------------------
-  // Channel and coefficient registers
-  // ---------------------------------------------------------------------------
-  logic [NUM_CHANNELS-1:0][    CH_CFG_W-1:0]                 channel_cfg;
-  logic [    CH_CFG_W-1:0]                                   channel_write_data;
-  logic [       BANKS-1:0][NUM_CHANNELS-1:0][COEF_SET_W-1:0] coef_set;
-  logic [NUM_CHANNELS-1:0]                                   channel_mismatch;
-  logic [       BANKS-1:0][NUM_CHANNELS-1:0]                 coef_mismatch;
-
-  assign channel_write_data = {write_scale, write_delay, write_phase_sel, write_pedestal};
-
-  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
-    btp_tmr_reg #(
-        .WIDTH      (CH_CFG_W),
-        .RESET_VALUE('0)
-    ) u_channel (
-        .clk       (clk),
-        .rst_n     (presetn),
-        .write_en  (channel_write[channel]),
-        .write_data(channel_write_data),
-        .scrub     (scrub),
-        .value     (channel_cfg[channel]),
-        .mismatch  (channel_mismatch[channel])
-    );
-
-    assign pedestal[channel]  = channel_cfg[channel][0+:PEDESTAL_W];
-    assign phase_sel[channel] = channel_cfg[channel][PEDESTAL_W];
-    assign delay[channel]     = channel_cfg[channel][PEDESTAL_W+1+:DELAY_W];
-    assign scale[channel]     = channel_cfg[channel][PEDESTAL_W+1+DELAY_W+:SCALE_W];
-
-    for (genvar coef_bank = 0; coef_bank < BANKS; coef_bank++) begin : g_bank
-      btp_tmr_reg #(
-          .WIDTH      (COEF_SET_W),
-          .RESET_VALUE('0)
-      ) u_coef (
-          .clk       (clk),
-          .rst_n     (presetn),
-          .write_en  (coef_write[coef_bank][channel]),
-          .write_data(write_coefs),
-          .scrub     (scrub),
-          .value     (coef_set[coef_bank][channel]),
-          .mismatch  (coef_mismatch[coef_bank][channel])
-      );
-
-      assign coef[coef_bank][channel] = coef_set[coef_bank][channel];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // TMR error count
   // ---------------------------------------------------------------------------
   logic               any_mismatch;
   logic               scrub_hit_q;
   logic [COUNT_W-1:0] tmr_err_count_q;
 
-  assign any_mismatch = (|fixed_mismatch) || (|lane_mismatch) || (|channel_mismatch)
-                     || (|coef_mismatch);
+  assign any_mismatch = (|fixed_mismatch) || (|lane_mismatch) || (|channel_mismatch);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

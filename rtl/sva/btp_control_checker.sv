@@ -19,6 +19,11 @@ module btp_control_checker
     input logic                  pready,
     input logic                  pslverr,
 
+    // Channel tiles
+    input logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] tile_data,
+    input logic                                    channel_read,
+    input logic                                    coef_read,
+
     // Calibration LUT access
     input logic                      lut_req,
     input logic                      lut_write,
@@ -160,6 +165,24 @@ module btp_control_checker
   ) && (pready -> !$isunknown(
       prdata
   )));
+
+  // ---------------------------------------------------------------------------
+  // Channel tile read-back
+  // ---------------------------------------------------------------------------
+  // The OR of the tile words is the read data only if no other tile drives a
+  // bit.
+  logic [NUM_CHANNELS-1:0] tile_driving;
+
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_tile_driving
+    assign tile_driving[channel] = |tile_data[channel];
+  end
+
+  a_tile_read_single :
+  assert property (@(posedge clk) disable iff (!presetn) $onehot0(tile_driving));
+
+  a_tile_read_quiet :
+  assert property (@(posedge clk) disable iff (!presetn)
+    !channel_read && !coef_read |-> (tile_driving == '0));
 
   // ---------------------------------------------------------------------------
   // Raw-path fields in register reads
@@ -554,6 +577,9 @@ bind btp_control btp_control_checker u_checker (
     .prdata         (prdata),
     .pready         (pready),
     .pslverr        (pslverr),
+    .tile_data      (tile_data),
+    .channel_read   (channel_read),
+    .coef_read      (coef_read),
     .lut_req        (lut_access.req),
     .lut_write      (lut_access.write),
     .lut_addr       (lut_access.addr),

@@ -3,15 +3,16 @@
 // =============================================================================
 
 // The copies are btp_tmr_copy instances in the netlist, so one flop of one copy
-// is written directly, by its synthesized name.
+// is written directly, by its synthesized name. The channel tiles are kept as
+// modules, and the global registers are flattened into control.
 `define BTP_MASK0_COPY1_BIT4 \
   dut.u_control.\u_regs.u_mask0 .\g_copy[1].u_copy .\value[4]$_SDFF_PN1_ .Q
 `define BTP_MASK0_COPY0_BIT4 \
   dut.u_control.\u_regs.u_mask0 .\g_copy[0].u_copy .\value[4]$_SDFF_PN1_ .Q
 `define BTP_COEF4_COPY2_BIT37 \
-  dut.u_control.\u_regs.g_channel[4].g_bank[0].u_coef .\g_copy[2].u_copy .\value[37]$_SDFF_PN0_ .Q
+  dut.u_control.\g_tile[4].u_tile .\g_bank[0].u_coef .\g_copy[2].u_copy .\value[37]$_SDFF_PN0_ .Q
 `define BTP_COEF4_COPY0_BIT37 \
-  dut.u_control.\u_regs.g_channel[4].g_bank[0].u_coef .\g_copy[0].u_copy .\value[37]$_SDFF_PN0_ .Q
+  dut.u_control.\g_tile[4].u_tile .\g_bank[0].u_coef .\g_copy[0].u_copy .\value[37]$_SDFF_PN0_ .Q
 
 task automatic test_tmr();
   bit [NUM_CHANNELS-1:0] channels;
