@@ -3,18 +3,22 @@
 // =============================================================================
 
 `ifndef BTP_NETLIST
-`define BTP_CH1_COPY0 dut.u_control.g_tile[1].u_tile.u_channel.g_copy[0].u_copy.value_q
-`define BTP_CH1_COPY1 dut.u_control.g_tile[1].u_tile.u_channel.g_copy[1].u_copy.value_q
-`define BTP_CH4_COPY0 dut.u_control.g_tile[4].u_tile.g_bank[0].u_coef.g_copy[0].u_copy.value_q
-`define BTP_CH4_COPY2 dut.u_control.g_tile[4].u_tile.g_bank[0].u_coef.g_copy[2].u_copy.value_q
+`define BTP_CH1_CFG_COPY0 dut.u_control.g_tile[1].u_tile.u_channel.g_copy[0].u_copy.value_q
+`define BTP_CH1_CFG_COPY1 dut.u_control.g_tile[1].u_tile.u_channel.g_copy[1].u_copy.value_q
+`define BTP_CH4_CFG_COPY0 dut.u_control.g_tile[4].u_tile.u_channel.g_copy[0].u_copy.value_q
+`define BTP_CH4_CFG_COPY1 dut.u_control.g_tile[4].u_tile.u_channel.g_copy[1].u_copy.value_q
+`define BTP_CH4_COEF_COPY0 dut.u_control.g_tile[4].u_tile.g_bank[0].u_coef.g_copy[0].u_copy.value_q
+`define BTP_CH4_COEF_COPY2 dut.u_control.g_tile[4].u_tile.g_bank[0].u_coef.g_copy[2].u_copy.value_q
 `define BTP_MASK0_COPY0 dut.u_control.u_regs.u_mask0.g_copy[0].u_copy.value_q
 `define BTP_MASK0_COPY1 dut.u_control.u_regs.u_mask0.g_copy[1].u_copy.value_q
+`define BTP_MASK0_COPY2 dut.u_control.u_regs.u_mask0.g_copy[2].u_copy.value_q
 
 localparam logic [19:0] TMR_CH1_CFG = REG_CH_CFG + 20'(4 * 1);
+localparam logic [19:0] TMR_CH4_CFG = REG_CH_CFG + 20'(4 * 4);
 localparam logic [19:0] TMR_CH4_TAP3 = REG_COEF + 20'(32'h20 * 4 + 4 * 3);
 localparam int unsigned TMR_PEDESTAL_BIT = 3;
 localparam int unsigned TMR_TAP3_BIT = 3 * COEF_W + 7;
-localparam int unsigned TMR_MASK_BIT = 4;
+localparam int unsigned TMR_ROUNDS = 4;
 
 task automatic test_tmr();
   bit [NUM_CHANNELS-1:0] channels;
@@ -22,6 +26,7 @@ task automatic test_tmr();
   logic [31:0] data;
   logic [31:0] mask_value;
   logic [31:0] ch1_value;
+  logic [31:0] ch4_value;
   logic [31:0] tap_value;
   int unsigned expected_count;
 
@@ -32,24 +37,29 @@ task automatic test_tmr();
   start_and_warm_up();
   apb.read_ok(REG_MASK0, mask_value);
   apb.read_ok(TMR_CH1_CFG, ch1_value);
+  apb.read_ok(TMR_CH4_CFG, ch4_value);
   apb.read_ok(TMR_CH4_TAP3, tap_value);
   apb.read_ok(REG_TMR_ERR_COUNT, data);
   expect_true(data == 0, $sformatf("TMR_ERR_COUNT %0d before the upsets", data));
   foreach (height[c]) height[c] = channels[c] ? 900 : 0;
   expected_count = 0;
 
-  // Two rounds: a pedestal bit of tile 1 alone, then a tap bit of tile 4 and
-  // the MASK0 bit of channel 4 in one cycle. Every bit belongs to an enabled
-  // channel, so a wrong vote would show in the energies.
-  for (int round = 0; round < 2; round++) begin
-    if (round == 0) begin
-      `BTP_CH1_COPY0[TMR_PEDESTAL_BIT] = !`BTP_CH1_COPY0[TMR_PEDESTAL_BIT];
-    end else begin
-      `BTP_CH4_COPY2[TMR_TAP3_BIT]   = !`BTP_CH4_COPY2[TMR_TAP3_BIT];
-      `BTP_MASK0_COPY1[TMR_MASK_BIT] = !`BTP_MASK0_COPY1[TMR_MASK_BIT];
-    end
+  // Rounds 0 to 2 upset one copy each: a pedestal bit of tile 1, a tap bit of
+  // tile 4 and the MASK0 bit of channel 4. Round 3 upsets a pedestal bit of
+  // tile 4 and the MASK0 bit of channel 1 in one cycle. Every bit belongs to
+  // an enabled channel, so a wrong vote would show in the energies.
+  for (int round = 0; round < TMR_ROUNDS; round++) begin
+    case (round)
+      0: `BTP_CH1_CFG_COPY0[TMR_PEDESTAL_BIT] = !`BTP_CH1_CFG_COPY0[TMR_PEDESTAL_BIT];
+      1: `BTP_CH4_COEF_COPY2[TMR_TAP3_BIT] = !`BTP_CH4_COEF_COPY2[TMR_TAP3_BIT];
+      2: `BTP_MASK0_COPY1[4] = !`BTP_MASK0_COPY1[4];
+      default: begin
+        `BTP_CH4_CFG_COPY1[TMR_PEDESTAL_BIT] = !`BTP_CH4_CFG_COPY1[TMR_PEDESTAL_BIT];
+        `BTP_MASK0_COPY2[1] = !`BTP_MASK0_COPY2[1];
+      end
+    endcase
 
-    // One scrub finds the upsets of a round, and counts once
+    // The next scrub finds the upsets of the round and counts once
     model.note_tmr_upset(cycle);
     expected_count++;
 
@@ -62,6 +72,9 @@ task automatic test_tmr();
       apb.read_ok(TMR_CH1_CFG, data);
       expect_true(data == ch1_value, $sformatf(
                   "round %0d: CH_CFG of channel 1 %h, expected %h", round, data, ch1_value));
+      apb.read_ok(TMR_CH4_CFG, data);
+      expect_true(data == ch4_value, $sformatf(
+                  "round %0d: CH_CFG of channel 4 %h, expected %h", round, data, ch4_value));
       apb.read_ok(TMR_CH4_TAP3, data);
       expect_true(data == tap_value, $sformatf(
                   "round %0d: tap 3 of channel 4 %h, expected %h", round, data, tap_value));
@@ -70,15 +83,18 @@ task automatic test_tmr();
 
     // Scrubbed within one period
     wait_cycles(SCRUB_PERIOD + 16);
-    if (round == 0) begin
-      expect_true(`BTP_CH1_COPY0[TMR_PEDESTAL_BIT] == `BTP_CH1_COPY1[TMR_PEDESTAL_BIT],
-                  "tile 1 channel copy 0 not scrubbed");
-    end else begin
-      expect_true(`BTP_CH4_COPY2[TMR_TAP3_BIT] == `BTP_CH4_COPY0[TMR_TAP3_BIT],
+    case (round)
+      0:
+      expect_true(`BTP_CH1_CFG_COPY0 == `BTP_CH1_CFG_COPY1, "tile 1 channel copy 0 not scrubbed");
+      1:
+      expect_true(`BTP_CH4_COEF_COPY2 == `BTP_CH4_COEF_COPY0,
                   "tile 4 coefficient copy 2 not scrubbed");
-      expect_true(`BTP_MASK0_COPY1[TMR_MASK_BIT] == `BTP_MASK0_COPY0[TMR_MASK_BIT],
-                  "MASK0 copy 1 not scrubbed");
-    end
+      2: expect_true(`BTP_MASK0_COPY1 == `BTP_MASK0_COPY0, "MASK0 copy 1 not scrubbed");
+      default: begin
+        expect_true(`BTP_CH4_CFG_COPY1 == `BTP_CH4_CFG_COPY0, "tile 4 channel copy 1 not scrubbed");
+        expect_true(`BTP_MASK0_COPY2 == `BTP_MASK0_COPY0, "MASK0 copy 2 not scrubbed");
+      end
+    endcase
     apb.read_ok(REG_TMR_ERR_COUNT, data);
     expect_true(data == expected_count, $sformatf(
                 "round %0d: TMR_ERR_COUNT %0d, expected %0d", round, data, expected_count));
@@ -96,10 +112,13 @@ task automatic test_tmr();
   expect_true(data == 0, "TMR_ERR_COUNT not cleared by a write");
 endtask
 
-`undef BTP_CH1_COPY0
-`undef BTP_CH1_COPY1
-`undef BTP_CH4_COPY0
-`undef BTP_CH4_COPY2
+`undef BTP_CH1_CFG_COPY0
+`undef BTP_CH1_CFG_COPY1
+`undef BTP_CH4_CFG_COPY0
+`undef BTP_CH4_CFG_COPY1
+`undef BTP_CH4_COEF_COPY0
+`undef BTP_CH4_COEF_COPY2
 `undef BTP_MASK0_COPY0
 `undef BTP_MASK0_COPY1
+`undef BTP_MASK0_COPY2
 `endif
