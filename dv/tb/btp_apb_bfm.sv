@@ -154,6 +154,13 @@ module btp_apb_bfm
   // ---------------------------------------------------------------------------
   // Transfer tasks, returning in the access cycle that completed
   // ---------------------------------------------------------------------------
+  // The wait is on done_tickets alone. Verilator inlines every call of these
+  // tasks, and a wait on an expression that holds a task local becomes one
+  // trigger per call, which made the testbench take minutes to schedule.
+  task automatic wait_done(input longint unsigned ticket);
+    while (done_tickets <= ticket) @(done_tickets);
+  endtask
+
   task automatic transfer(input bit write, input logic [19:0] addr, input logic [31:0] wdata,
                           output logic [31:0] rdata, output bit slverr);
     request_t request;
@@ -163,7 +170,7 @@ module btp_apb_bfm
     request.ticket = next_ticket;
     next_ticket++;
     queue.push_back(request);
-    wait (done_tickets > request.ticket);
+    wait_done(request.ticket);
     rdata  = result_data[request.ticket];
     slverr = result_slverr[request.ticket];
     result_data.delete(request.ticket);
@@ -214,7 +221,7 @@ module btp_apb_bfm
 
   task automatic collect(input longint unsigned ticket, output logic [31:0] rdata,
                          output bit slverr);
-    wait (done_tickets > ticket);
+    wait_done(ticket);
     rdata  = result_data[ticket];
     slverr = result_slverr[ticket];
     result_data.delete(ticket);

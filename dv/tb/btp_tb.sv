@@ -263,6 +263,7 @@ module btp_tb;
 
   lut_poke_t   lut_pokes  [LUT_BANKS] [$];
   int unsigned lut_pending[LUT_BANKS];
+  event        lut_flushed;
 
   for (genvar bank = 0; bank < LUT_BANKS; bank++) begin : g_lut_poke
     initial begin
@@ -287,6 +288,7 @@ module btp_tb;
 `endif
         end
         lut_pending[bank] = 0;
+        ->lut_flushed;
       end
     end
   end
@@ -303,7 +305,10 @@ module btp_tb;
   endfunction
 
   task automatic flush_lut();
-    for (int unsigned bank = 0; bank < LUT_BANKS; bank++) wait (lut_pending[bank] == 0);
+    // Waits on an event for the reason given in the APB model's transfer tasks
+    for (int unsigned bank = 0; bank < LUT_BANKS; bank++) begin
+      while (lut_pending[bank] != 0) @(lut_flushed);
+    end
 `ifdef BTP_ASAP7
     ->btp_macro_pkg::load;
     @(posedge clk);
