@@ -34,9 +34,20 @@ SIM_SOURCES     := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*
 # minutes over it at -O1.
 VERILATOR_SIM_FLAGS := --main --exe --timing --assert -j $(VERILATOR_JOBS) -Wno-fatal \
                        --x-initial unique --x-assign unique -O2 --output-split 20000 --output-groups 0
-sim_compile = $(MAKE) --no-print-directory -C $(1) -f $(2).mk \
+sim_compile = $(sim_cache) $(MAKE) --no-print-directory -C $(1) -f $(2).mk \
               $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS)) OPT_FAST=$(SIM_CFLAGS)
 COVERAGE_FLAGS      := --coverage-line --coverage-user dv/tb/btp_coverage.vlt
+
+# Compiler cache and inlining
+# Every simulation build goes through one compiler cache, the mutant builds
+# included. The modules that dv/mutants.tsv mutates are kept out of line, so a
+# mutant build compiles little more than its own module and finds the rest in
+# the cache that the test builds filled.
+SIM_CACHE  ?= $(abspath $(BUILD_DIR))/ccache
+SIM_CONFIG ?= $(abspath $(BUILD_DIR))/btp_mutated.vlt
+ifneq ($(shell command -v ccache),)
+sim_cache = OBJCACHE=ccache CCACHE_DIR=$(SIM_CACHE) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1
+endif
 
 # Coverage builds live beside the plain ones, under a cov_ prefix
 SIM_PREFIX := $(if $(filter 1,$(COVERAGE)),cov_,)
@@ -103,27 +114,27 @@ elab-%:
 # -----------------------------------------------------------------------------
 # $(1) is the object directory prefix and $(2) the extra Verilator flags
 define sim_rules
-$$(BUILD_DIR)/%/$(1)obj/Vbtp_tb: $$(SIM_SOURCES)
+$$(BUILD_DIR)/%/$(1)obj/Vbtp_tb: $$(SIM_SOURCES) $$(SIM_CONFIG)
 	@mkdir -p $$(BUILD_DIR)/$$*
-	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_tb -Idv/tests/cases \
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) $$(SIM_CONFIG) --top-module btp_tb -Idv/tests/cases \
 	  -f $$(RTL_LIST_$$*) -f $$(SVA_LIST) -f $$(TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)obj -o Vbtp_tb > $$(BUILD_DIR)/$$*/$(1)build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)build.log; exit 1)
 	+$$(call sim_compile,$$(BUILD_DIR)/$$*/$(1)obj,Vbtp_tb) >> $$(BUILD_DIR)/$$*/$(1)build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)build.log; exit 1)
 
-$$(BUILD_DIR)/%/$(1)fir_obj/Vbtp_fir_tb: $$(SIM_SOURCES)
+$$(BUILD_DIR)/%/$(1)fir_obj/Vbtp_fir_tb: $$(SIM_SOURCES) $$(SIM_CONFIG)
 	@mkdir -p $$(BUILD_DIR)/$$*
-	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_fir_tb \
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) $$(SIM_CONFIG) --top-module btp_fir_tb \
 	  -f $$(RTL_LIST_$$*) rtl/sva/btp_fir_checker.sv -f $$(FIR_TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)fir_obj -o Vbtp_fir_tb > $$(BUILD_DIR)/$$*/$(1)fir_build.log 2>&1 \
 	  || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)fir_build.log; exit 1)
 	+$$(call sim_compile,$$(BUILD_DIR)/$$*/$(1)fir_obj,Vbtp_fir_tb) \
 	  >> $$(BUILD_DIR)/$$*/$(1)fir_build.log 2>&1 || (tail -n 40 $$(BUILD_DIR)/$$*/$(1)fir_build.log; exit 1)
 
-$$(BUILD_DIR)/%/$(1)readout_obj/Vbtp_readout_tb: $$(SIM_SOURCES)
+$$(BUILD_DIR)/%/$(1)readout_obj/Vbtp_readout_tb: $$(SIM_SOURCES) $$(SIM_CONFIG)
 	@mkdir -p $$(BUILD_DIR)/$$*
-	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) --top-module btp_readout_tb \
+	$$(VERILATOR) $$(VERILATOR_SIM_FLAGS) $(2) $$(SIM_CONFIG) --top-module btp_readout_tb \
 	  -f $$(RTL_LIST_$$*) rtl/sva/btp_readout_checker.sv -f $$(READOUT_TB_LIST) \
 	  --Mdir $$(BUILD_DIR)/$$*/$(1)readout_obj -o Vbtp_readout_tb \
 	  > $$(BUILD_DIR)/$$*/$(1)readout_build.log 2>&1 \
@@ -135,6 +146,10 @@ endef
 
 $(eval $(call sim_rules,,))
 $(eval $(call sim_rules,cov_,$(COVERAGE_FLAGS)))
+
+$(SIM_CONFIG): dv/mutants.tsv dv/scripts/btp_mutants.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) dv/scripts/btp_mutants.py config --table dv/mutants.tsv --units $(MUTANT_UNITS) --out $@
 
 vectors: $(addprefix vectors-,$(BUILDS))
 
@@ -170,7 +185,7 @@ coverage:
 coverage-report:
 	$(PYTHON) dv/scripts/btp_coverage.py --builds $(BUILDS) --build-dir $(BUILD_DIR)
 
-# One test of one build, used by the mutant runner
+# One test of one build
 TEST  ?= smoke
 BUILD ?= large
 TEST_BINARY = $(if $(filter fir_unit,$(TEST)),fir_obj/Vbtp_fir_tb,$(if $(filter readout_unit,$(TEST)),readout_obj/Vbtp_readout_tb,obj/Vbtp_tb))
@@ -235,7 +250,7 @@ MUTANT_LARGE_BUILDS ?= 1
 mutants:
 	$(PYTHON) dv/scripts/btp_mutants.py run --table dv/mutants.tsv \
 	  --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --units $(MUTANT_UNITS) \
-	  --seed $(SEED) --large-builds $(MUTANT_LARGE_BUILDS)
+	  --seed $(SEED) --large-builds $(MUTANT_LARGE_BUILDS) --results $(BUILD_DIR)
 
 # Tests run against each unit's mutants, and the units and count of a new draw
 MUTANT_TESTS ?= ingress=masks+random+consecutive fir=fir_unit+consecutive+numpy \

@@ -157,9 +157,14 @@ BINARIES = {
     "readout_unit": "readout_obj/Vbtp_readout_tb",
 }
 TOP_BINARY = "obj/Vbtp_tb"
+# Mutants are built like the coverage builds of the test run, whose objects
+# are then in the compiler cache
+COVERAGE_PREFIX = "cov_"
 RTL_LISTS = {"large": "rtl/btp_large.f", "small": "rtl/btp_small.f"}
 BUILD_TIMEOUT_S = 1800
 TEST_TIMEOUT_S = 900
+RESULTS_FILE = "results.txt"
+SOURCE_FOLDERS = ("rtl", "dv", "include")
 
 
 def binary_of(test):
@@ -179,6 +184,46 @@ def mutated_lines(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     return lines
+
+
+def module_of(path):
+    return os.path.splitext(os.path.basename(path))[0]
+
+
+def write_uninline_config(path, rows):
+    """Verilator configuration that keeps every mutated module a class of its own."""
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("`verilator_config\n")
+        for module in sorted({module_of(row["file"]) for row in rows}):
+            handle.write(f'no_inline -module "{module}"\n')
+
+
+def newest_source():
+    newest = 0.0
+    for folder in SOURCE_FOLDERS:
+        for root, folders, files in os.walk(folder):
+            folders[:] = [name for name in folders if name != "__pycache__"]
+            for name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(root, name)))
+    return newest
+
+
+def load_results(results_dir, build, seed):
+    """Verdicts of a full test run on the current sources with this seed, or None."""
+    path = os.path.join(results_dir, build, RESULTS_FILE)
+    if not os.path.exists(path) or os.path.getmtime(path) < newest_source():
+        return None
+    verdicts = {}
+    with open(path, encoding="utf-8") as handle:
+        header = handle.readline().split()
+        if header != ["seed", str(seed)]:
+            return None
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 2 or fields[1] not in ("passed", "failed"):
+                return None
+            verdicts[fields[0]] = fields[1]
+    return verdicts
 
 
 def write_file_lists(work, row):
@@ -201,6 +246,15 @@ class Runner:
     def __init__(self, args):
         self.build_dir = args.build_dir
         self.seed = args.seed
+        # Unmutated builds, compiler cache and inlining configuration are those
+        # of the test run, so that no model is built twice
+        self.main_dir = os.path.abspath(args.results or os.path.join(self.build_dir, "ref"))
+        self.config = os.path.join(self.main_dir, "btp_mutated.vlt")
+        self.cache = os.path.join(self.main_dir, "ccache")
+        self.recorded = {}
+        for build in BUILDS:
+            self.recorded[build] = load_results(args.results, build, args.seed) \
+                if args.results else None
         self.large_builds = threading.Semaphore(args.large_builds)
         # Compile slots of one build. Most of a mutant build is Verilator
         # itself, on one core, and most of its compile hits the cache, so the
@@ -215,12 +269,7 @@ class Runner:
         self.spent = {}
         self.spent_guard = threading.Lock()
         self.env = dict(os.environ)
-        if shutil.which("ccache"):
-            self.env["OBJCACHE"] = "ccache"
-            self.env["CCACHE_DIR"] = os.path.abspath(os.path.join(self.build_dir, "ccache"))
-            self.env["CCACHE_BASEDIR"] = os.getcwd()
-            self.env["CCACHE_NOHASHDIR"] = "1"
-        else:
+        if not shutil.which("ccache"):
             print("ccache not found: every build compiles from scratch", flush=True)
 
     def account(self, kind, start, log):
@@ -240,11 +289,12 @@ class Runner:
 
     def build(self, work, build, binary, rtl_list, log):
         """Path of the built binary, or None after a build error or time-out."""
-        target = os.path.join(work, build, binary)
+        target = os.path.join(work, build, COVERAGE_PREFIX + binary)
         large_top = build == "large" and binary == TOP_BINARY
         slots = self.large_slots if large_top else self.build_slots
         command = ["make", "-s", f"BUILD_DIR={work}", f"RTL_LIST_{build}={rtl_list}",
-                   "SIM_CFLAGS=-O0", f"JOBS={slots}", target]
+                   f"SIM_CONFIG={self.config}", f"SIM_CACHE={self.cache}", f"JOBS={slots}",
+                   target]
         if large_top:
             self.large_builds.acquire()
         start = time.monotonic()
@@ -276,7 +326,8 @@ class Runner:
         if vectors is None:
             return f"vectors of the {build} build could not be made"
         command = [binary, f"+seed={self.seed}", f"+vectors={vectors}",
-                   "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
+                   "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}",
+                   f"+verilator+coverage+file+{os.devnull}"]
         if binary.endswith(TOP_BINARY):
             command.insert(1, f"+test={test}")
         start = time.monotonic()
@@ -302,7 +353,8 @@ class Runner:
         def make():
             log = []
             work = os.path.join(self.build_dir, "ref")
-            path = self.build(work, build, binary, RTL_LISTS[build], log)
+            os.makedirs(work, exist_ok=True)
+            path = self.build(self.main_dir, build, binary, RTL_LISTS[build], log)
             name = binary.replace("/", "_")
             with open(os.path.join(work, f"{build}_{name}.log"), "w", encoding="utf-8") as handle:
                 handle.write("".join(log))
@@ -311,6 +363,10 @@ class Runner:
 
     def reference(self, build, test):
         """The unmutated RTL must pass a test before that test can kill a mutant."""
+        recorded = self.recorded[build]
+        if recorded is not None and test in recorded:
+            return "pass" if recorded[test] == "passed" else "failed in the test step"
+
         def check():
             log = []
             work = os.path.join(self.build_dir, "ref")
@@ -375,6 +431,8 @@ class Runner:
         for build in BUILDS:
             ordered = [t for t in tests if t in BINARIES] + [t for t in tests if t not in BINARIES]
             for test in ordered:
+                # The unmutated build fills the compiler cache first
+                self.reference_binary(build, binary_of(test))
                 binary = self.once(("mutant", row["id"], build, binary_of(test)), lambda: self.build(
                     work, build, binary_of(test), lists[build], log))
                 if binary is None:
@@ -413,13 +471,15 @@ def run(args):
         selected = [row for row in selected if row["id"] in args.ids]
     os.makedirs(args.build_dir, exist_ok=True)
     runner = Runner(args)
+    for build in BUILDS:
+        if runner.recorded[build] is None:
+            print(f"no test results of the {build} build on these sources: the unmutated RTL "
+                  f"runs each test that kills a mutant", flush=True)
     survivors, problems, killed, proved = [], [], 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Unmutated small builds start first, because nearly every kill is
-        # checked against them. The mutants do not wait for them: a one-line
-        # fault changes most of the generated C++, so the compiler cache finds
-        # little to reuse. The large reference is built only when a large test
-        # kills a mutant.
+        # Unmutated small builds come first. After a test run they are up to
+        # date, otherwise they are made here and fill the compiler cache. The
+        # large ones are asked for only when a mutant survives the small build.
         for binary in (TOP_BINARY, *BINARIES.values()):
             pool.submit(runner.reference_binary, "small", binary)
         futures = [pool.submit(runner.judge, row) for row in selected]
@@ -458,9 +518,19 @@ def run(args):
     return 1 if unwaived or problems or len(waived) > 2 else 0
 
 
+def config(args):
+    rows = [row for row in read_table(args.table) if row["unit"] in args.units]
+    write_uninline_config(args.out, rows)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
+    config_parser = sub.add_parser("config")
+    config_parser.add_argument("--table", required=True)
+    config_parser.add_argument("--units", nargs="+", default=list(UNIT_FILES))
+    config_parser.add_argument("--out", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--table", required=True)
     draw_parser.add_argument("--count", type=int, default=30)
@@ -476,8 +546,12 @@ def main():
     run_parser.add_argument("--large-builds", type=int, default=1,
                             help="large top-level builds at the same time")
     run_parser.add_argument("--ids", nargs="*", default=[], help="only these rows")
+    run_parser.add_argument("--results", default="",
+                            help="build folder of a full test run whose verdicts stand for the "
+                                 "unmutated RTL")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    commands = {"draw": draw, "run": run, "config": config}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":

@@ -151,6 +151,16 @@ def main():
                     if result_build == build:
                         handle.write(f"{name} {'passed' if passed else 'failed'}\n")
 
+    # Verdicts of a full run, which the mutant runner takes for the unmutated RTL
+    if not args.only:
+        for build in args.builds:
+            path = os.path.join(args.build_dir, build, "results.txt")
+            with open(path, "w", encoding="utf-8") as handle:
+                handle.write(f"seed {args.seed}\n")
+                for result_build, name, passed, _ in results:
+                    if result_build == build:
+                        handle.write(f"{name} {'passed' if passed else 'failed'}\n")
+
     # Measured figures
     print()
     for build, name, passed, output in results:
