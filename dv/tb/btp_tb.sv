@@ -293,6 +293,7 @@ module btp_tb;
   bit                           lut_queued [LUT_BANKS] [LUT_BANK_WORDS];
   int unsigned                  lut_pokes  [LUT_BANKS] [$];
   int unsigned                  lut_pending[LUT_BANKS];
+  event                         lut_flushed;
 
   // APB writes to the LUT window
   always @(posedge clk) begin
@@ -329,6 +330,7 @@ module btp_tb;
 `endif
         end
         lut_pending[bank] = 0;
+        ->lut_flushed;
       end
     end
   end
@@ -352,7 +354,10 @@ module btp_tb;
   endfunction
 
   task automatic flush_lut();
-    for (int unsigned bank = 0; bank < LUT_BANKS; bank++) wait (lut_pending[bank] == 0);
+    // Waits on an event for the reason given in the APB model's transfer tasks
+    for (int unsigned bank = 0; bank < LUT_BANKS; bank++) begin
+      while (lut_pending[bank] != 0) @(lut_flushed);
+    end
 `ifdef BTP_ASAP7
     ->btp_macro_pkg::load;
     @(posedge clk);
