@@ -248,3 +248,73 @@ the specification. It found the cases of the following table.
      - Moderate
      - Its remaining beats are not played, as for ADC beats.
      - ``playback`` (a run through a re-lock)
+
+A fourth review read the RTL against the layout runs and the bounds of the
+specification. It found the cases of the following table.
+
+.. list-table:: Fourth review
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 25
+     - The channel configuration was one register file of about 245,000
+       cells, read back through an APB slave with about 11,700 ports, so
+       neither could be laid out.
+     - Serious
+     - One configuration tile per channel holds that channel's triplicated
+       fields and coefficient banks, decodes its own writes and returns its
+       own read word. Control ORs the tile words.
+     - ``apb``, ``tmr`` (upsets in two tiles and in ``MASK0``),
+       ``bank_swap``, ``errors``, ``resets``, ``make formal``, and the
+       control checker's tile assertions
+   * - 26
+     - The calibration lookup sat on 128 macros of 512 x 8 in the large
+       build, and detailed placement failed twice with cells trapped
+       between them.
+     - Serious
+     - Four entries share a 32-bit word, so each bank is one 2048-word RAM
+       (one ``fakeram7_2048x39``). The APB window holds four entries per
+       word, so a write needs no read.
+     - ``numpy`` in ``make test-asap7``, ``apb`` (word window and unmapped
+       words), and the peak checker (``a_chain_word``,
+       ``a_entry_of_word``). The peak layout has not been rerun.
+   * - 27
+     - One clock gate per row drove 7 to 10 history macros spread over the
+       die, and hold failed in clock-tree synthesis.
+     - Serious
+     - Each macro has its own gate, enabled by the access and the row
+       select, and the history-specific clock-tree settings are removed.
+     - ``make test-asap7``. The history layout has not been rerun.
+   * - 28
+     - The 240-bit any-nonzero OR of a spy word fed a clock-gate enable,
+       with +19.6 ps of setup slack after global route.
+     - Moderate
+     - The data register's gate enable comes from registers, and the OR
+       feeds only the write and skip flops.
+     - ``raw_freeze`` and the spy assertions of the history checker
+   * - 29
+     - The model and the checkers ``a_apb_ready_in_time`` and
+       ``a_test_ready_in_time`` applied the limit of a memory access from the
+       first access cycle to a transfer behind a request cut by
+       ``presetn``, and no test reached the case.
+     - Moderate
+     - Model and checkers count the limit as the specification does.
+     - ``apb_cut`` (a reset in the middle of a test-memory write and read, a
+       raw-history read and a LUT read, each followed at once by an access to
+       the same memory)
+   * - 30
+     - ``pready``, ``pslverr`` and ``prdata`` pass through gating by
+       ``presetn`` and ``rst_n``, a path from input pins to output pins.
+     - Moderate
+     - Not fixed. With synchronous resets a registered ``pready`` cannot fall
+       in the cycle in which ``presetn`` falls, and a refusal by ``rst_n``
+       must then be decided in the setup cycle, which lets a write whose
+       access cycle meets the reset complete without PSLVERR and without
+       effect. A wait state on the core-memory and playback windows would
+       avoid both.
+     - Listed in the known issues
