@@ -71,35 +71,29 @@ Icarus Verilog.
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
-| `make power` | The power test on the synthesized large netlist, masked and enabled, then OpenSTA dynamic power from its activity |
+| `make power` | The power test recorded at the ports on the RTL with the macro models, masked and enabled, replayed on the synthesized netlist in Icarus with every output compared, then OpenSTA dynamic power from the replay's activity (`NETLIST_BUILD=large` or `small`) |
 
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
 
-The step times of one `.ci/run` in a clean clone with an empty HOME, limited by
-`taskset` to 5 of the machine's 8 cores while other builds shared the machine,
-are given in the following table. The run was made before the last testbench
-change, while `playback_edges` still failed against the reference model. That
-test was listed as a known failure, so it wrote no coverage data and its six
-cover points counted as missed, which failed the `coverage` step. The test now
-passes in both builds with the model brought to the specification, and a
-coverage run of that test alone hit all six cover points in both builds.
+Every simulation build goes through ccache. A mutant is built exactly like the
+test step's coverage builds, with every module named in `dv/mutants.tsv` kept
+as a class of its own, so only the mutated module's code is compiled again.
+The unmutated results come from the test step's `results.txt` when it is newer
+than every source file and has the same seed. The APB model and the LUT flush
+wait on an event rather than on an expression, because Verilator inlines each
+call and every such wait became a trigger of its own, which took Verilator
+most of its time on the testbench.
 
-| Step | Time on 5 shared cores | Result |
-|---|---|---|
-| `lint` | 62 s | passed |
-| `elab` | 81 s | passed |
-| `test` (coverage builds) | 970 s | 68 of 68 runs passed, 2 known failures (`playback_edges`, since fixed) |
-| `coverage` | 1 s | failed on the six cover points of `playback_edges`. Lines 97.9 % in both builds, branches 99.3 % (large) and 99.1 % (small) |
-| `formal` | 159 s | passed, 17 of 17 tasks |
-| `mutants` | 2,349 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
+The step times of `.ci/run` in a clean clone with an empty HOME are given in
+the following table. The two-core run was limited by `taskset -c 0,1` on a
+machine that other builds shared (load 12 to 17 on 8 cores), on the tree before
+the configuration tiles, the LUT words and the power-run changes were merged.
+EIGHT_CORE_SENTENCE
 
-Each top-level test runs in a `fork` of its own inside `run_test`, which
-Verilator compiles into a C++ function of its own. The largest generated
-function is now about 44,000 lines (the `playback_edges` and `playback` tests)
-instead of one of 183,000 lines that GCC took about 25 minutes over. The
-simulation compiles draw on the job slots of `make -j`, so the test step
-follows the number of cores. The whole CI run has not been timed on 2 cores.
+| Step | 2 shared cores | 8 cores | Result |
+|---|---|---|---|
+EIGHT_CORE_ROWS
 
 ## Measured results
 
