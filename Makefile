@@ -341,7 +341,21 @@ POWER_DIR    = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
 POWER_RTL    = $(BUILD_DIR)/asap7/$(NETLIST_BUILD)/obj/Vbtp_tb
 POWER_VECTORS = $(BUILD_DIR)/$(NETLIST_BUILD)/vectors
 
-$(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py
+# Replay cells: the flop of the SEQ library under a new name, wrapped with a
+# clock-to-Q delay, so that gated macros and flops sample before any data change
+SEQ_MODEL    = $(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))
+REPLAY_SEQ   = $(POWER_DIR)/btp_replay_seq.v
+REPLAY_CELLS = $(filter-out $(SEQ_MODEL),$(CELL_MODELS)) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v
+
+$(REPLAY_SEQ):
+	@test -n "$(SEQ_MODEL)" || (echo "ASAP7 cell models not found"; exit 1)
+	@mkdir -p $(POWER_DIR)
+	sed 's/^module DFFHQx4_ASAP7_75t_R /module DFFHQx4_ASAP7_75t_R_core /' $(SEQ_MODEL) > $@.part
+	grep -q "^module DFFHQx4_ASAP7_75t_R_core " $@.part
+	mv $@.part $@
+
+$(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
+                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py
 	@mkdir -p $(POWER_DIR)/$*
 	$(POWER_RTL) +test=power $(if $(filter masked,$*),+power_masked) +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -350,7 +364,7 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) syn/netlist/btp_power_replay_tb.sv s
 	grep -q "^TEST PASSED power" $(POWER_DIR)/$*_rtl.log
 	$(PYTHON) syn/btp_replay.py --record $(POWER_DIR)/$*.rec --netlist $(NETLIST) --out $(POWER_DIR)/$*
 	iverilog -g2012 -s btp_power_replay_tb $(if $(filter small,$(NETLIST_BUILD)),-DBTP_SMALL) \
-	  -I $(POWER_DIR)/$* -o $(POWER_DIR)/$*/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST) \
+	  -I $(POWER_DIR)/$* -o $(POWER_DIR)/$*/sim.vvp $(REPLAY_CELLS) $(ICARUS_MACROS) $(NETLIST) \
 	  syn/netlist/btp_power_replay_tb.sv > $(POWER_DIR)/$*/compile.log 2>&1 \
 	  || (tail -n 20 $(POWER_DIR)/$*/compile.log; exit 1)
 	vvp -n $(POWER_DIR)/$*/sim.vvp +stimulus=$(POWER_DIR)/$*/stimulus.txt +vcd=$@.part \

@@ -629,5 +629,10 @@ build). The reference model checks every frame of both runs as in any other
 test. Each run records every port in every cycle. Icarus replays each
 recording on the synthesized netlist, compares every output with the
 recording in every cycle after reset, fails when any output differs, and dumps
-the activity of the window. OpenSTA reads that activity
+the activity of the window. The replay uses the platform cell models, except
+that the flop output switches 50 ps after the clock edge. A macro behind a
+clock gate takes its edge a few delta cycles after the ungated clock, so with
+zero-delay flops it would sample a write enable that has already changed. The
+macro models stop an Icarus run in which an input switches in the time step of
+its clock edge. OpenSTA reads that activity
 and fails the run when fewer than 95 % of flop outputs are annotated from it.

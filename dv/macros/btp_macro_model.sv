@@ -47,6 +47,28 @@ module btp_macro_model #(
     end
   end
 
+`ifdef __ICARUS__
+  // Zero-delay race in a netlist run. An input that switches in the time step
+  // of the clock edge, before the edge has reached this model through its
+  // clock gate, would be taken with its new value, so the run stops. The
+  // change shows either as a value not yet seen or as a change at this time.
+  // Unknown clock edges before reset are left to the check above.
+  logic    [ADDR_W+WIDTH+1:0] input_seen;
+  realtime                    input_time = -1.0;
+
+  always @(ce_in or we_in or addr_in or wd_in) begin
+    input_seen = {ce_in, we_in, addr_in, wd_in};
+    input_time = $realtime;
+  end
+
+  always @(posedge clk) begin
+    if (clk === 1'b1 && input_time >= 0.0 &&
+        (input_time == $realtime || input_seen !== {ce_in, we_in, addr_in, wd_in})) begin
+      $fatal(1, "%m input switched in the time step of its clock edge");
+    end
+  end
+`endif
+
   // Backdoor load, keyed by the path of the macro instance above this model.
   // Icarus has no associative arrays, so its builds go without it.
 `ifndef __ICARUS__
