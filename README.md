@@ -172,4 +172,4 @@ following table.
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. `make formal` proves the rule (`control apb_restart`, `response_cut` and `test_memory_restart`) with the LUT and the histories assumed to acknowledge within 15 and 14 cycles. The bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time` and the reference model still apply the limit from the first access cycle, and no simulation test reaches this case. |
-| Macro models flag the first clock edge in `make netlist-x` | Started from unknown state, the netlist's clock-gate latches are unknown at the first clock edge, so the models of the LUT macros report 128 (large) and 32 (small) edges without `ce_in` at 1.136 ns, and none later. The target does not fail on them, because the LUT is loaded after reset. |
+| Macro models flag the first clock edge in `make netlist-x` | Started from unknown state, the netlist's clock-gate latches are unknown at the first clock edge, so the models of the LUT macros report 128 (large) and 32 (small) edges without `ce_in` at 1.136 ns, and none later. The target does not fail on them, because the LUT is loaded after reset. The power replay reports the same edges, and neither run fails on such a report at a later time either. |
