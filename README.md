@@ -110,9 +110,9 @@ The figures below were measured with the make target named in each row.
 | Cover points of the test plan | every point hit | 65 of 65 (large), 60 of 60 (small) | `make coverage` |
 | Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The CI run above took 159 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
-| Setup slack before placement, data pins, large build, 440 MHz | not negative | +375.2 ps at the slow corner | `make synth` |
+| Setup slack before placement, data pins, large build, 440 MHz | not negative | +236.7 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q` | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
-| Cells and macros, large build after synthesis | | 559,642 cells and 163 fakeram macros (control 276,247, FIR 136,112, ingress 54,887 with 12 macros, readout 28,224 with 6, peak 25,251 with 128, history 23,896 with 17, framer 14,861) | `make synth` |
+| Cells and macros, large build after synthesis | | 578,231 cells and 43 fakeram macros (control 297,132 with its 64 configuration tiles, FIR 136,011, ingress 53,585 with 12 macros, readout 28,297 with 6, peak 24,279 with 8, history 23,671 with 17, framer 15,092) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`). With the calibration LUT on one `fakeram7_2048x39` macro per bank, all four tests pass in both builds, and `numpy` matched all 38,400 (large) and 6,400 (small) energies exactly | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds, 319 cycles checked | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
@@ -142,13 +142,13 @@ following table.
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
 | framer | large | 14,864 | Second attempt stopped in the second detailed-routing pass after 3 hours on a loaded machine. Global route estimated +937 ps of setup slack, and the first routing pass left 6,481 violations. That wrapper still tied the header's playback flag to zero, which is now a port. |
-| history | large | 24,140, 17 macros | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). With the clock-tree settings now in `syn/config.mk` the next attempt passed it with 3,156 hold buffers, worst hold +17.4 ps at BC (estimated parasitics), and global route gave +19.6 ps of setup slack at WC. Stopped at the start of detailed routing. These runs used the raw history before its read reply moved into `btp_mem_reply`. |
+| history | large | 24,140, 17 macros | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates. |
 | readout | large | 28,205, 6 macros | Clock-tree synthesis closed hold with 1,351 buffers, global route gave +240.8 ps of setup slack. Stopped at the start of detailed routing. |
-| peak | large | 25,111, 128 macros | The first attempt failed at the power grid (the 512x8 macros are narrower than the M5 strap pitch, fixed by `syn/pnr/btp_pdn.tcl`), and the second failed detailed placement with 292 cells between the macros at 40 % utilization. Left out of `PNR_UNITS`. |
+| peak | large | 24,279, 8 macros | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. The lookup now sits on 8 `fakeram7_2048x39` macros (the unit synthesized alone gives 24,272 cells and +894.7 ps of setup slack before placement). Not laid out since. |
 | ingress | small | | The first attempt failed on an out-of-date wrapper, since fixed. The second was stopped in synthesis for lack of memory. |
 | `btp_status_regs`, `btp_ctrl_windows` | large | 1,024 (windows) | Not started for lack of time. |
-| `btp_ctrl_regs` | large | 245,423 | Not laid out: 128 triplicated coefficient registers of 949 cells each, far past one run here. |
-| `btp_ctrl_apb` | large | 24,776 | Not laid out: about 11,700 ports, because it reads back the whole voted configuration. |
+| `btp_ctrl_tile` | large | 3,445 generic cells (Yosys alone) | One of the 64 channel configuration tiles. Not laid out yet. |
+| `btp_ctrl_apb`, `btp_ctrl_regs` | large | | The APB slave no longer reads back the whole configuration, and `btp_ctrl_regs` keeps only the global registers. Not laid out yet. |
 | FIR array apart from the engines | large | about 34,000 | Not a module of its own. The small build's whole array (35,336 cells) would fit a run but was not started. |
 
 ## Known issues
