@@ -45,8 +45,10 @@ export ADDITIONAL_LIBS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
-# Only the peak unit has 512x8 macros, which are narrower than the M5 strap
-# pitch of the platform grid, so only it adds straps over its macros.
+# Straps over 512x8 macros, which are narrower than the M5 strap pitch of the
+# platform grid. No unit has such macros since the lookup moved to 2048x39, and
+# the peak unit keeps the grid of its last layout attempt until it is laid out
+# again.
 ifeq ($(BTP_UNIT),peak)
 export PDN_TCL            = $(BTP_ROOT)/syn/pnr/btp_pdn.tcl
 endif
