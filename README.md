@@ -116,8 +116,8 @@ The figures below were measured with the make target named in each row.
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`). With the calibration LUT on one `fakeram7_2048x39` macro per bank, all four tests pass in both builds, and `numpy` matched all 38,400 (large) and 6,400 (small) energies exactly | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds, 319 cycles checked | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
-| Setup slack before placement, data pins, small build, 440 MHz | not negative | +588.7 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
-| Cells and macros, small build after synthesis | | 183,091 cells and 63 fakeram macros (control 73,056, FIR 35,336, readout 28,507 with 6 macros, ingress 16,661 with 12, history 15,169 with 13, peak 8,245 with 32, framer 5,953). With its test memory in flops the small build had 309,638 cells | `make synth BTP_BUILD=small` |
+| Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943) | `make synth BTP_BUILD=small` |
 | Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured (see known issues) | `make power` |
 
 ## Layout
