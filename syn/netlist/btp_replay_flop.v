@@ -19,8 +19,6 @@ module DFFHQx4_ASAP7_75t_R (
   input D;
   input CLK;
 
-  localparam real CLK_TO_Q_NS = 0.05;
-
   wire core_q;
 
   DFFHQx4_ASAP7_75t_R_core u_core (
@@ -29,6 +27,8 @@ module DFFHQx4_ASAP7_75t_R (
       .CLK(CLK)
   );
 
-  assign #(CLK_TO_Q_NS) Q = core_q;
+  // Clock-to-Q of 50 ps, written as a literal so that the activity file
+  // holds no real-valued variable, which OpenSTA's VCD reader refuses
+  assign #0.05 Q = core_q;
 
 endmodule
