@@ -122,10 +122,21 @@ module btp_slot_packer
   assign filled_mask = ~({$bits(buffer_t) {1'b1}} << (fill_q * ADC_W));
   assign appended = (buffer_q & filled_mask) | (buffer_t'(group_samples) << (fill_q * ADC_W));
 
-  always_ff @(posedge clk) begin
+  logic buffer_load;
+  logic buffer_clk;
+
+  assign buffer_load = append_go || cut_go;
+
+  btp_clock_gate u_buffer_gate (
+      .clk      (clk),
+      .enable   (buffer_load),
+      .gated_clk(buffer_clk)
+  );
+
+  always_ff @(posedge buffer_clk) begin
     if (append_go) begin
       buffer_q <= appended;
-    end else if (cut_go) begin
+    end else begin
       buffer_q <= buffer_q >> SLOT_DATA_W;
     end
   end
