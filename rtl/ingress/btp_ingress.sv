@@ -225,6 +225,7 @@ module btp_ingress (
     logic   [    DELAY_W-1:0] stage2_delay_q;
     logic                     stage3_clk;
     logic   [    DELAY_W-1:0] stage3_pointer_q;
+    logic   [ BEAT_SEL_W-1:0] stage3_line_beat_q;
     logic                     output_clk;
     entry_t                   output_entry_q;
 
@@ -275,13 +276,23 @@ module btp_ingress (
 
     // Delay line
     assign write_addr = {pointer_q, stage2_beat_q[BEAT_SEL_W-1:0]};
-    assign read_addr  = {stage3_pointer_q, stage3_beat_q[BEAT_SEL_W-1:0]};
+    assign read_addr  = {stage3_pointer_q, stage3_line_beat_q};
+
+    // The row gates of the line sit behind a gate of their own, so that they
+    // see no clock edge in the cycles of masked channels and missing beats.
+    logic line_clk;
+
+    btp_clock_gate u_line_gate (
+        .clk      (clk),
+        .enable   (stage2_enable_q[pos]),
+        .gated_clk(line_clk)
+    );
 
     btp_regfile #(
         .DEPTH(LINE_DEPTH),
         .WIDTH(ENTRY_W)
     ) u_line (
-        .clk       (clk),
+        .clk       (line_clk),
         .write_en  (stage2_enable_q[pos]),
         .write_addr(write_addr),
         .write_data(ENTRY_W'(stage2_entry_q)),
@@ -296,8 +307,11 @@ module btp_ingress (
         .gated_clk(stage3_clk)
     );
 
+    // The read row is held per position, so the line's read mux holds still
+    // through the beats of masked channels.
     always_ff @(posedge stage3_clk) begin
-      stage3_pointer_q <= pointer_q - stage2_delay_q;
+      stage3_pointer_q   <= pointer_q - stage2_delay_q;
+      stage3_line_beat_q <= stage2_beat_q[BEAT_SEL_W-1:0];
     end
 
     // Output stage (x = k + 4)

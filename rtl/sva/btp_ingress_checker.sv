@@ -49,6 +49,7 @@ module btp_ingress_checker
     input logic [         BEAT_W-1:0]                               input_data,
     input logic [    CH_PER_BEAT-1:0][   ENTRY_W-1:0]               stage2_entry,
     input logic [    CH_PER_BEAT-1:0][   DELAY_W-1:0]               stage3_pointer,
+    input logic [    CH_PER_BEAT-1:0][DELAY_W+BEAT_IDX_W-1:0]        line_read_addr,
     input logic [    CH_PER_BEAT-1:0]                               line_write,
     input logic [    CH_PER_BEAT-1:0][   ENTRY_W-1:0]               output_entry
 );
@@ -343,6 +344,10 @@ module btp_ingress_checker
     a_stage3_holds :
     assert property (settled && !$past(expect_enable[pos], 2) |-> $stable(stage3_pointer[pos]));
 
+    // The line's read address holds through masked beats, so its read mux is still
+    a_line_read_holds :
+    assert property (settled && !$past(expect_enable[pos], 2) |-> $stable(line_read_addr[pos]));
+
     a_output_holds :
     assert property (settled && !$past(expect_enable[pos], 3) |-> $stable(output_entry[pos]));
 
@@ -521,6 +526,14 @@ bind btp_ingress btp_ingress_checker u_checker (
                          g_pos[5].stage3_pointer_q, g_pos[4].stage3_pointer_q,
                          g_pos[3].stage3_pointer_q, g_pos[2].stage3_pointer_q,
                          g_pos[1].stage3_pointer_q, g_pos[0].stage3_pointer_q}),
+    .line_read_addr    ({(DELAY_W + BEAT_IDX_W)'(g_pos[7].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[6].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[5].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[4].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[3].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[2].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[1].read_addr),
+                         (DELAY_W + BEAT_IDX_W)'(g_pos[0].read_addr)}),
     .line_write        (stage2_enable_q),
     .output_entry      ({g_pos[7].output_entry_q, g_pos[6].output_entry_q,
                          g_pos[5].output_entry_q, g_pos[4].output_entry_q,
