@@ -230,9 +230,10 @@ module btp_raw_history
   // Word map
   // ---------------------------------------------------------------------------
   // One row of BEATS bits per ring position, clocked only when written or
-  // cleared.
+  // cleared. The row gates sit behind a gate of their own.
   logic                                   map_clear;
   logic                                   map_write;
+  logic                                   map_rows_clk;
   logic       [HIST_XINGS-1:0][BEATS-1:0] map_rows;
   hist_addr_t                             map_addr;
   logic                                   map_bit;
@@ -242,12 +243,18 @@ module btp_raw_history
   assign map_clear = !rst_n || start_now;
   assign map_write = write_q || skip_q;
 
+  btp_clock_gate u_map_rows_gate (
+      .clk      (clk),
+      .enable   (map_clear || map_write),
+      .gated_clk(map_rows_clk)
+  );
+
   for (genvar row = 0; row < HIST_XINGS; row++) begin : g_map_row
     logic             row_clk;
     logic [BEATS-1:0] row_q;
 
     btp_clock_gate u_gate (
-        .clk      (clk),
+        .clk      (map_rows_clk),
         .enable   (map_clear || (map_write && (write_seq_q[HIST_POS_W-1:0] == HIST_POS_W'(row)))),
         .gated_clk(row_clk)
     );
@@ -291,7 +298,8 @@ module btp_raw_history
   assign write_phase = !is_copy_phase(phase);
   assign access_grant = access_req && !access_busy && write_phase && !write_q && !read_req;
 
-  assign sram_enable = write_q || read_req || (access_grant && access_in_range);
+  // A word whose map bit is clear reads as zero without a RAM access
+  assign sram_enable = write_q || ((read_req || (access_grant && access_in_range)) && map_bit);
   assign sram_addr = write_q ? write_addr : read_req ? copy_word : access_word;
 
   btp_sram_sp #(

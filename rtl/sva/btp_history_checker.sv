@@ -24,6 +24,8 @@ module btp_history_checker
     input logic [ SPY_POS_W-1:0] spy_pos,
     input logic [    XING_W-1:0] spy_pos_xing,
     input logic                  raw_write,
+    input logic                  raw_enable,
+    input logic                  raw_map_bit,
     input logic                  raw_req,
     input logic                  raw_ack,
     input logic                  spy_req,
@@ -201,6 +203,13 @@ module btp_history_checker
       }
   ));
 
+  // ---------------------------------------------------------------------------
+  // Raw RAM accesses
+  // ---------------------------------------------------------------------------
+  // A copy or APB read of a word whose map bit is clear leaves the RAM idle
+  a_raw_read_needs_map_bit :
+  assert property (raw_enable && !raw_write |-> raw_map_bit);
+
 endmodule
 
 bind btp_history btp_history_checker u_checker (
@@ -223,6 +232,8 @@ bind btp_history btp_history_checker u_checker (
     .spy_pos     (raw_ctrl.spy_pos),
     .spy_pos_xing(raw_ctrl.spy_pos_xing),
     .raw_write   (u_raw.write_q),
+    .raw_enable  (u_raw.sram_enable),
+    .raw_map_bit (u_raw.map_bit),
     .raw_req     (raw_access.req),
     .raw_ack     (raw_access.ack),
     .spy_req     (spy_access.req),
