@@ -48,21 +48,39 @@ module btp_energy_store (
   // ---------------------------------------------------------------------------
   // Energy rows, one gated byte per slot and channel
   // ---------------------------------------------------------------------------
-  logic [SLOTS-1:0][NUM_CHANNELS-1:0][ENERGY_W-1:0] rows;
+  // A zero written over a zero is left out, so the rows of a masked channel,
+  // whose energies are all zero, never clock. Reset clears the rows to make
+  // that comparison known from the start.
+  logic [       SLOTS-1:0][NUM_CHANNELS-1:0][ENERGY_W-1:0] rows;
+  logic [       SLOTS-1:0][NUM_CHANNELS-1:0]               row_enable;
+  logic [NUM_CHANNELS-1:0]                                 data_nonzero;
+
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      data_nonzero[channel] = (channel_data[channel] != '0);
+    end
+  end
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
       logic                row_clk;
       logic [ENERGY_W-1:0] row_q;
 
+      assign row_enable[slot][channel] = slot_write[slot] && channel_write[channel]
+          && (data_nonzero[channel] || (row_q != '0));
+
       btp_clock_gate u_gate (
           .clk      (clk),
-          .enable   (slot_write[slot] && channel_write[channel]),
+          .enable   (!rst_n || row_enable[slot][channel]),
           .gated_clk(row_clk)
       );
 
       always_ff @(posedge row_clk) begin
-        row_q <= channel_data[channel];
+        if (!rst_n) begin
+          row_q <= '0;
+        end else begin
+          row_q <= channel_data[channel];
+        end
       end
 
       assign rows[slot][channel] = row_q;

@@ -21,7 +21,12 @@ module btp_framer_checker
     input logic                                             take,
     input logic [        SLOT_COUNT_W-1:0]                  take_count,
     input logic                                             frame_start,
-    input logic [NUM_LANES*LANE_WIDTH-1:0]                  lane_data
+    input logic [NUM_LANES*LANE_WIDTH-1:0]                  lane_data,
+
+    // Energy rows
+    input logic [       SLOTS-1:0][NUM_CHANNELS-1:0]               row_enable,
+    input logic [       SLOTS-1:0][NUM_CHANNELS-1:0][ENERGY_W-1:0] rows,
+    input logic [NUM_CHANNELS-1:0][    ENERGY_W-1:0]               row_data
 );
 
   localparam int unsigned BEAT_COUNT_W = $clog2(FRAME_BEATS + 1);
@@ -279,6 +284,22 @@ module btp_framer_checker
   a_idle_lanes_zero :
   assert property (!frame_start && (out_left_q == '0) |-> (lane_data == '0));
 
+  // ---------------------------------------------------------------------------
+  // Energy row gating
+  // ---------------------------------------------------------------------------
+  // A zero is never written over a zero, so the rows of a masked channel stay
+  // unclocked, and a row without a write holds.
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_channel
+      a_no_zero_over_zero :
+      assert property (row_enable[slot][channel] |->
+                       (row_data[channel] != '0) || (rows[slot][channel] != '0));
+
+      a_row_holds :
+      assert property (!row_enable[slot][channel] |=> $stable(rows[slot][channel]));
+    end
+  end
+
 endmodule
 
 bind btp_framer btp_framer_checker u_checker (
@@ -298,5 +319,8 @@ bind btp_framer btp_framer_checker u_checker (
     .take          (slots.take),
     .take_count    (slots.take_count),
     .frame_start   (frame_start),
-    .lane_data     (lane_data)
+    .lane_data     (lane_data),
+    .row_enable    (u_store.row_enable),
+    .rows          (u_store.rows),
+    .row_data      (u_store.channel_data)
 );
