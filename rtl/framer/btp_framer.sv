@@ -116,10 +116,16 @@ module btp_framer (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_accept) begin
-      const_q <= cfg.lane_const;
-    end
+  logic start_clk;
+
+  btp_clock_gate u_start_gate (
+      .clk      (clk),
+      .enable   (start_accept),
+      .gated_clk(start_clk)
+  );
+
+  always_ff @(posedge start_clk) begin
+    const_q <= cfg.lane_const;
   end
 
   // ---------------------------------------------------------------------------
@@ -136,7 +142,6 @@ module btp_framer (
   logic [   NUM_LANES-1:0]                 slot_valid;
   logic [   NUM_LANES-1:0]                 slot_first;
   logic [   NUM_LANES-1:0]                 slot_last;
-  logic [   NUM_LANES-1:0][RAW_SLOT_W-1:0] slot_data;
 
   always_comb begin
     raw_lanes = '0;
@@ -155,7 +160,6 @@ module btp_framer (
       slot_valid[lane] = raw_lane[lane] && (SLOT_COUNT_W'(lane_rank[lane]) < take_count);
       slot_first[lane] = slot_valid[lane] && slots.first[lane_rank[lane]];
       slot_last[lane]  = slot_valid[lane] && slots.last[lane_rank[lane]];
-      slot_data[lane]  = slot_valid[lane] ? slots.data[lane_rank[lane]] : '0;
     end
   end
 
@@ -185,10 +189,23 @@ module btp_framer (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (start_accept) begin
-      raw_slot_q <= slot_data;
+  // A lane's slot register loads only with a slot. Without one its stale
+  // contents are masked by the valid bit instead of being cleared.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_slot
+    logic                  slot_clk;
+    logic [RAW_SLOT_W-1:0] data_q;
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (start_accept && slot_valid[lane]),
+        .gated_clk(slot_clk)
+    );
+
+    always_ff @(posedge slot_clk) begin
+      data_q <= slots.data[lane_rank[lane]];
     end
+
+    assign raw_slot_q[lane] = data_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -256,8 +273,13 @@ module btp_framer (
     frame_beats_t                  raw_frame;
     logic         [LANE_WIDTH-1:0] raw_beat;
 
-    assign raw_frame = {HEADER_W'(0), ENERGY_FIELD_W'(0), raw_slot_q[lane], CRC_W'(0)};
-    assign raw_beat  = raw_frame[LAST_FRAME_BEAT-read_beat_q];
+    assign raw_frame = {
+      HEADER_W'(0),
+      ENERGY_FIELD_W'(0),
+      raw_valid_q[lane] ? raw_slot_q[lane] : RAW_SLOT_W'(0),
+      CRC_W'(0)
+    };
+    assign raw_beat = raw_frame[LAST_FRAME_BEAT-read_beat_q];
 
     always_comb begin
       header             = '0;

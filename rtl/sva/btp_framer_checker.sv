@@ -26,7 +26,13 @@ module btp_framer_checker
     // Energy rows
     input logic [       SLOTS-1:0][NUM_CHANNELS-1:0]               row_enable,
     input logic [       SLOTS-1:0][NUM_CHANNELS-1:0][ENERGY_W-1:0] rows,
-    input logic [NUM_CHANNELS-1:0][    ENERGY_W-1:0]               row_data
+    input logic [NUM_CHANNELS-1:0][    ENERGY_W-1:0]               row_data,
+
+    // Raw slot registers
+    input logic                                 start_accept,
+    input logic [NUM_LANES-1:0]                 slot_valid,
+    input logic [NUM_LANES-1:0]                 raw_valid,
+    input logic [NUM_LANES-1:0][RAW_SLOT_W-1:0] raw_slot
 );
 
   localparam int unsigned BEAT_COUNT_W = $clog2(FRAME_BEATS + 1);
@@ -300,6 +306,15 @@ module btp_framer_checker
     end
   end
 
+  // A lane's slot register loads only with a slot
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    a_slot_holds :
+    assert property (!(start_accept && slot_valid[lane]) |=> $stable(raw_slot[lane]));
+
+    a_slot_valid_with_load :
+    assert property (start_accept |=> (raw_valid[lane] == $past(slot_valid[lane])));
+  end
+
 endmodule
 
 bind btp_framer btp_framer_checker u_checker (
@@ -322,5 +337,9 @@ bind btp_framer btp_framer_checker u_checker (
     .lane_data     (lane_data),
     .row_enable    (u_store.row_enable),
     .rows          (u_store.rows),
-    .row_data      (u_store.channel_data)
+    .row_data      (u_store.channel_data),
+    .start_accept  (start_accept),
+    .slot_valid    (slot_valid),
+    .raw_valid     (raw_valid_q),
+    .raw_slot      (raw_slot_q)
 );
