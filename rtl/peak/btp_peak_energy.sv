@@ -248,11 +248,20 @@ module btp_peak_energy
     logic [     FIR_W-1:0] prev_late;
     logic                  prev_late_sat;
 
+    // The row gates see a clock edge only in the cycles of a write
+    logic                  buffer_clk;
+
+    btp_clock_gate u_buffer_gate (
+        .clk      (clk),
+        .enable   (complete[port] && second_valid),
+        .gated_clk(buffer_clk)
+    );
+
     btp_regfile #(
         .DEPTH(SCHED_CYCLES),
         .WIDTH(PEAK_ROW_W)
     ) u_buffer (
-        .clk       (clk),
+        .clk       (buffer_clk),
         .write_en  (complete[port] && second_valid),
         .write_addr(results.sched),
         .write_data({first_value, second_value, second_sat}),
@@ -568,24 +577,39 @@ module btp_peak_energy
     assign channel_busy[channel] = channel_hit[channel] && (warmup_now != '0);
     assign channel_used[channel] = channel_hit[channel] && used_now;
 
-    always_ff @(posedge clk) begin
+    // The state changes only at the channel's completion or a re-lock
+    logic state_clk;
+
+    btp_clock_gate u_state_gate (
+        .clk      (clk),
+        .enable   (!rst_n || channel_hit[channel] || relock_q[STAGE_ADDRESS]),
+        .gated_clk(state_clk)
+    );
+
+    logic                state_used_q;
+    logic [WARMUP_W-1:0] state_warmup_q;
+
+    always_ff @(posedge state_clk) begin
       if (!rst_n) begin
-        used_q[channel]   <= 1'b0;
-        warmup_q[channel] <= WARMUP_W'(WARMUP_XINGS);
+        state_used_q   <= 1'b0;
+        state_warmup_q <= WARMUP_W'(WARMUP_XINGS);
       end else if (channel_hit[channel]) begin
-        used_q[channel] <= port_used_next[PORT];
+        state_used_q <= port_used_next[PORT];
         if (!address_enabled[PORT]) begin
-          warmup_q[channel] <= WARMUP_W'(WARMUP_XINGS);
+          state_warmup_q <= WARMUP_W'(WARMUP_XINGS);
         end else if (port_warm[PORT]) begin
-          warmup_q[channel] <= warmup_now - 1'b1;
+          state_warmup_q <= warmup_now - 1'b1;
         end else begin
-          warmup_q[channel] <= warmup_now;
+          state_warmup_q <= warmup_now;
         end
       end else begin
-        used_q[channel]   <= used_now;
-        warmup_q[channel] <= warmup_now;
+        state_used_q   <= used_now;
+        state_warmup_q <= warmup_now;
       end
     end
+
+    assign used_q[channel]   = state_used_q;
+    assign warmup_q[channel] = state_warmup_q;
   end
 
   always_comb begin

@@ -37,7 +37,11 @@ module btp_peak_checker
     input logic [     LUT_BANKS-1:0]                 chain_read,
     input logic [     LUT_BANKS-1:0][    WORD_W-1:0] chain_word,
     input logic [     LUT_BANKS-1:0][LUT_WORD_W-1:0] bank_data,
-    input logic [     LUT_BANKS-1:0]                 access_grant
+    input logic [     LUT_BANKS-1:0]                 access_grant,
+    input logic [  NUM_CHANNELS-1:0]                 channel_hit,
+    input logic                                      state_relock,
+    input logic [  NUM_CHANNELS-1:0]                 state_used,
+    input logic [  NUM_CHANNELS-1:0][  WARMUP_W-1:0] state_warmup
 );
 
   localparam int unsigned PORTS = ENERGY_PORTS;
@@ -330,6 +334,18 @@ module btp_peak_checker
       access_grant
   ) && access_grant[32'(lut_addr[LUT_WORD_ADDR_W+:BANK_W])]);
 
+  // ---------------------------------------------------------------------------
+  // Channel state gating
+  // ---------------------------------------------------------------------------
+  // USED and the warm-up count change only at the channel's completion or a
+  // re-lock, the only cycles in which their clock gate opens.
+  for (genvar channel = 0; channel < NUM_CHANNELS; channel++) begin : g_state
+    a_state_holds :
+    assert property (!channel_hit[channel] && !state_relock |=> $stable(
+        {state_used[channel], state_warmup[channel]}
+    ));
+  end
+
 endmodule
 
 bind btp_peak_energy btp_peak_checker #(
@@ -365,5 +381,9 @@ bind btp_peak_energy btp_peak_checker #(
     .chain_read      (chain_read),
     .chain_word      (chain_word),
     .bank_data       (bank_data),
-    .access_grant    (access_grant)
+    .access_grant    (access_grant),
+    .channel_hit     (channel_hit),
+    .state_relock    (relock_q[STAGE_ADDRESS]),
+    .state_used      (used_q),
+    .state_warmup    (warmup_q)
 );
