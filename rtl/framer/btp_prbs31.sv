@@ -46,10 +46,18 @@ module btp_prbs31 #(
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
+  logic state_clk;
+
+  btp_clock_gate u_state_gate (
+      .clk      (clk),
+      .enable   (advance || !rst_n),
+      .gated_clk(state_clk)
+  );
+
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       state_q <= '1;
-    end else if (advance) begin
+    end else begin
       state_q <= next_state;
     end
   end
