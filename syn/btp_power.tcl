@@ -78,4 +78,46 @@ puts "Macros"
 if {[llength $macros] > 0} {
   report_power -instances $macros -digits 6
 }
+
+# -----------------------------------------------------------------------------
+# Power by register and clock gate
+# -----------------------------------------------------------------------------
+# Flops are summed by register and clock gates by instance, each named by its
+# hierarchy without bit or generate indices. Each row has the columns of
+# report_power -instances.
+set scene [sta::cmd_scene]
+array set register_power {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  set ref [get_property $cell ref_name]
+  if {[string match DFF* $ref]} {
+    set name [get_full_name $cell]
+    regsub {\$_.*$} $name {} name
+    regsub -all {\[[0-9]+\]} $name {} name
+    set name "flops:$name"
+  } elseif {[string match ICG* $ref]} {
+    set name [get_full_name $cell]
+    regsub -all {\[[0-9]+\]} $name {} name
+    set name "gates:$name"
+  } else {
+    continue
+  }
+  set power [sta::instance_power $cell $scene]
+  if {![info exists register_power($name)]} {
+    set register_power($name) {0 0 0 0}
+  }
+  set sum {}
+  foreach old $register_power($name) new $power {
+    lappend sum [expr {$old + $new}]
+  }
+  set register_power($name) $sum
+}
+puts "Registers"
+foreach name [lsort [array names register_power]] {
+  lassign $register_power($name) internal switching leakage total
+  puts [format "%14.6e %14.6e %14.6e %14.6e %s" $internal $switching $leakage $total \
+          [string map {" " "_"} $name]]
+}
 puts "End"

@@ -13,7 +13,9 @@ MIN_NETS_ANNOTATED = 0.5
 
 NUMBER = r"[-+]?(?:\d+\.?\d*|\.\d+)(?:[eE][-+]?\d+)?"
 GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
-SECTIONS = ("Groups", "Units", "Engines", "Macros", "End")
+SECTIONS = ("Groups", "Units", "Engines", "Macros", "Registers", "End")
+# Rows of the register table printed, largest masked power first
+REGISTER_ROWS = 40
 
 # Lines that carry no figure: table heads, rules and blank lines
 HEAD = re.compile(r"^\s*(Group\s+)?Internal\s+Switching\s+Leakage\s+Total\s*$|"
@@ -91,10 +93,11 @@ def read_report(path):
     units = parse_instances(path, sections["Units"], "unit")
     engines = parse_instances(path, sections["Engines"], "engine")
     macros = parse_instances(path, sections["Macros"], "macro")
-    if not units or not engines or not macros:
-        fail(path, "a unit, engine or macro table is empty")
+    registers = parse_instances(path, sections["Registers"], "register")
+    if not units or not engines or not macros or not registers:
+        fail(path, "a unit, engine, macro or register table is empty")
     return {"groups": groups, "units": units, "engines": engines, "macros": macros,
-            "counts": counts}
+            "registers": registers, "counts": counts}
 
 
 def row(name, on, off):
@@ -107,7 +110,7 @@ def main():
         raise SystemExit("usage: btp_power_ratio.py ENABLED_REPORT MASKED_REPORT")
     enabled = read_report(sys.argv[1])
     masked = read_report(sys.argv[2])
-    for kind in ("units", "engines", "macros"):
+    for kind in ("units", "engines", "macros", "registers"):
         if set(enabled[kind]) != set(masked[kind]):
             raise SystemExit(f"the two reports list different {kind}")
 
@@ -133,6 +136,17 @@ def main():
         row(f"  {name}", enabled["engines"][name], masked["engines"][name])
     row(f"RAM macros ({len(enabled['macros'])})", sum(enabled["macros"].values()),
         sum(masked["macros"].values()))
+
+    print(f"\n{'enabled W':>12} {'masked W':>12} {'ratio':>8}  register or clock gate")
+    by_masked = sorted(masked["registers"], key=masked["registers"].get, reverse=True)
+    for name in by_masked[:REGISTER_ROWS]:
+        on, off = enabled["registers"][name], masked["registers"][name]
+        ratio = f"{100.0 * off / on:6.1f} %" if on > 0 else "       -"
+        print(f"{on:12.4e} {off:12.4e} {ratio}  {name}")
+    for kind in ("flops", "gates"):
+        names = [name for name in enabled["registers"] if name.startswith(kind + ":")]
+        row(f"all {kind} ({len(names)} rows)", sum(enabled["registers"][name] for name in names),
+            sum(masked["registers"][name] for name in names))
 
     total_on = enabled["groups"]["Total"][0]
     total_off = masked["groups"]["Total"][0]
