@@ -419,3 +419,25 @@ clock-gated by its write enable: delay-line rows, windows, peak buffers,
 energy-store slots and the configuration copies between writes and scrubs. A
 masked channel loads no ingress, window or engine operand register and reads
 no LUT entry.
+
+Where a row array is written in few cycles, its row gates take their clock
+from a second gate that opens only for a write. This is done for the delay
+line of each channel position, the peak buffer of each port and the map rows
+of the raw history, so the row gates see no clock edge in the cycles of masked
+channels. The read address of a delay line is held per channel position, so
+its read mux does not follow the beats of masked channels.
+
+A row of the energy store is written only when the new energy or the row
+itself is nonzero. Every energy of a masked channel is zero, so its rows never
+clock. The rows are cleared by reset to keep that comparison known from the
+first crossing. A copy or APB read of a raw-history word whose map bit is
+clear returns zero without a RAM access, so the words of all-masked beats are
+never read.
+
+Registers that hold data only while an event is sent are clock-gated by their
+load conditions: the word and group registers of the drain, the sample buffer
+of the packer, the slot buffer and the event-table entries. With no event held
+they see no clock. The raw slot register of a framer lane loads only when the
+lane takes a slot, and its valid bit masks the stale contents otherwise. The
+PRBS-31 state and the channel state of the peak unit are clocked only when
+they change.
