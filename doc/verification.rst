@@ -631,3 +631,41 @@ recording on the synthesized netlist, compares every output with the
 recording in every cycle after reset, fails when any output differs, and dumps
 the activity of the window. OpenSTA reads that activity
 and fails the run when fewer than 95 % of flop outputs are annotated from it.
+
+The report adds the power of every register and clock gate, summed over bit
+and generate indices, so the rows that still burn with channels masked can be
+named.
+
+The clock gating behind the masked figure is checked in every test by the bound
+assertions in the following table.
+
+.. list-table:: Gating assertions
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Assertion
+     - Checker
+     - Property
+   * - ``a_line_read_holds``
+     - ``btp_ingress_checker``
+     - The read address of a delay line holds through the beats of a masked
+       channel
+   * - ``a_state_holds``
+     - ``btp_peak_checker``
+     - The USED flag and warm-up count of a channel hold outside its completion
+       and a re-lock
+   * - ``a_no_zero_over_zero``, ``a_row_holds``
+     - ``btp_framer_checker``
+     - An energy-store row is never clocked to write a zero over a zero, and
+       holds without a write
+   * - ``a_slot_holds``, ``a_slot_valid_with_load``
+     - ``btp_framer_checker``
+     - The raw slot register of a lane loads only with a slot, and its valid bit
+       follows the load
+   * - ``a_raw_read_needs_map_bit``
+     - ``btp_history_checker``
+     - The raw-history RAM is read only for a word whose map bit is set
+   * - ``a_idle_gates_closed``, ``a_idle_words_hold``
+     - ``btp_readout_checker``
+     - With no event held and no slot ready, every data clock gate of the drain,
+       packer and slot buffer is closed
