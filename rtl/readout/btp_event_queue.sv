@@ -154,33 +154,14 @@ module btp_event_queue
   // ---------------------------------------------------------------------------
   logic [EVENTS-1:0] incomplete_q;
 
-  for (genvar entry = 0; entry < EVENTS; entry++) begin : g_entry
-    logic                   entry_clk;
-    logic [     XING_W-1:0] xing_q;
-    logic [EVENT_NUM_W-1:0] number_q;
-    logic [ LOOKBACK_W-1:0] lookback_q;
-    logic [ NSAMPLES_W-1:0] nsamples_q;
-    logic [ XING_SEQ_W-1:0] start_seq_q;
-
-    btp_clock_gate u_gate (
-        .clk      (clk),
-        .enable   (allocate && (alloc_index == INDEX_W'(entry))),
-        .gated_clk(entry_clk)
-    );
-
-    always_ff @(posedge entry_clk) begin
-      xing_q      <= xing_num;
-      number_q    <= event_num_q;
-      lookback_q  <= lookback;
-      nsamples_q  <= nsamples;
-      start_seq_q <= current_seq - XING_SEQ_W'(lookback);
+  always_ff @(posedge clk) begin
+    if (allocate) begin
+      entry_xing[alloc_index]      <= xing_num;
+      entry_event_num[alloc_index] <= event_num_q;
+      entry_lookback[alloc_index]  <= lookback;
+      entry_nsamples[alloc_index]  <= nsamples;
+      entry_start_seq[alloc_index] <= current_seq - XING_SEQ_W'(lookback);
     end
-
-    assign entry_xing[entry]      = xing_q;
-    assign entry_event_num[entry] = number_q;
-    assign entry_lookback[entry]  = lookback_q;
-    assign entry_nsamples[entry]  = nsamples_q;
-    assign entry_start_seq[entry] = start_seq_q;
   end
 
   always_ff @(posedge clk) begin

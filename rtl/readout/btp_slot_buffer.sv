@@ -111,20 +111,14 @@ module btp_slot_buffer
     end
   end
 
-  logic data_clk;
-
-  btp_clock_gate u_data_gate (
-      .clk      (clk),
-      .enable   (update),
-      .gated_clk(data_clk)
-  );
-
-  always_ff @(posedge data_clk) begin
-    for (int slot = 0; slot < NUM_LANES; slot++) begin
-      if (insert_valid && (SLOT_COUNT_W'(slot) == base)) begin
-        data_q[slot] <= insert_data;
-      end else begin
-        data_q[slot] <= moved_data[slot];
+  always_ff @(posedge clk) begin
+    if (update) begin
+      for (int slot = 0; slot < NUM_LANES; slot++) begin
+        if (insert_valid && (SLOT_COUNT_W'(slot) == base)) begin
+          data_q[slot] <= insert_data;
+        end else begin
+          data_q[slot] <= moved_data[slot];
+        end
       end
     end
   end

@@ -118,17 +118,11 @@ module btp_slot_drain
     end
   end
 
-  logic start_clk;
-
-  btp_clock_gate u_start_gate (
-      .clk      (clk),
-      .enable   (read_start),
-      .gated_clk(start_clk)
-  );
-
-  always_ff @(posedge start_clk) begin
-    read_nsamples_q <= entry_nsamples[read_q[INDEX_W-1:0]];
-    read_two_q      <= (entry_nsamples[read_q[INDEX_W-1:0]] > NSAMPLES_W'(SAMPLES_PER_CH));
+  always_ff @(posedge clk) begin
+    if (read_start) begin
+      read_nsamples_q <= entry_nsamples[read_q[INDEX_W-1:0]];
+      read_two_q      <= (entry_nsamples[read_q[INDEX_W-1:0]] > NSAMPLES_W'(SAMPLES_PER_CH));
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -166,9 +160,22 @@ module btp_slot_drain
     end
   end
 
-  // Gated stage clocks
-  logic issue_clk;
-  logic group_start_clk;
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      pending_second_q <= read_second_q;
+      pending_done_q   <= issue_group_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_start) begin
+      words_last_q     <= (read_group_q == LAST_GROUP);
+      words_tag_q      <= read_q;
+      words_nsamples_q <= read_nsamples_q;
+    end
+  end
+
+  // The wide word and group registers are clock-gated by their loads
   logic first_word_load;
   logic first_word_clk;
   logic second_word_load;
@@ -176,18 +183,6 @@ module btp_slot_drain
 
   assign first_word_load  = pending_valid_q && !pending_second_q;
   assign second_word_load = pending_valid_q && pending_second_q;
-
-  btp_clock_gate u_issue_gate (
-      .clk      (clk),
-      .enable   (issue),
-      .gated_clk(issue_clk)
-  );
-
-  btp_clock_gate u_group_start_gate (
-      .clk      (clk),
-      .enable   (group_start),
-      .gated_clk(group_start_clk)
-  );
 
   btp_clock_gate u_first_word_gate (
       .clk      (clk),
@@ -200,17 +195,6 @@ module btp_slot_drain
       .enable   (second_word_load),
       .gated_clk(second_word_clk)
   );
-
-  always_ff @(posedge issue_clk) begin
-    pending_second_q <= read_second_q;
-    pending_done_q   <= issue_group_done;
-  end
-
-  always_ff @(posedge group_start_clk) begin
-    words_last_q     <= (read_group_q == LAST_GROUP);
-    words_tag_q      <= read_q;
-    words_nsamples_q <= read_nsamples_q;
-  end
 
   always_ff @(posedge first_word_clk) begin
     first_word_q <= ram_data;
@@ -276,10 +260,15 @@ module btp_slot_drain
   );
 
   always_ff @(posedge move_clk) begin
-    group_q       <= extract(first_word_q, second_word_q, words_nsamples_q);
-    group_count_q <= GROUP_COUNT_W'(words_nsamples_q) << $clog2(CH_PER_BEAT);
-    group_last_q  <= words_last_q;
-    group_tag_q   <= words_tag_q;
+    group_q <= extract(first_word_q, second_word_q, words_nsamples_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (words_move) begin
+      group_count_q <= GROUP_COUNT_W'(words_nsamples_q) << $clog2(CH_PER_BEAT);
+      group_last_q  <= words_last_q;
+      group_tag_q   <= words_tag_q;
+    end
   end
 
   assign group_valid   = group_valid_q;

@@ -44,15 +44,11 @@ module btp_readout_checker
     input logic [    NUM_LANES-1:0][RAW_SLOT_W-1:0] data,
     input logic [   NSAMPLES_W-1:0]                 nsamples,
 
-    // Clock gates of the drain, packer and slot registers
-    input logic              start_gate,
-    input logic              issue_gate,
-    input logic              group_gate,
+    // Clock gates of the drain and packer data registers
     input logic              first_gate,
     input logic              second_gate,
     input logic              move_gate,
     input logic              buffer_gate,
-    input logic              slot_gate,
     input logic [BEAT_W-1:0] first_word,
     input logic [BEAT_W-1:0] second_word
 );
@@ -351,15 +347,14 @@ module btp_readout_checker
   // ---------------------------------------------------------------------------
   // Idle gating
   // ---------------------------------------------------------------------------
-  // With no event held and no slot ready, the gated registers of the drain,
-  // the packer and the slot buffer see no clock.
+  // With no event held and no slot ready, the gated data registers of the
+  // drain and the packer see no clock.
   logic idle;
 
   assign idle = (held == '0) && (ready_count == '0);
 
   a_idle_gates_closed :
-  assert property (idle |-> !(start_gate || issue_gate || group_gate || first_gate
-                              || second_gate || move_gate || buffer_gate || slot_gate));
+  assert property (idle |-> !(first_gate || second_gate || move_gate || buffer_gate));
 
   a_idle_words_hold :
   assert property (idle && $past(idle) |-> $stable(first_word) && $stable(second_word));
@@ -402,14 +397,10 @@ bind btp_readout btp_readout_checker u_checker (
     .free_next      (u_queue.free_next),
     .data           (slots.data),
     .nsamples       (raw_ctrl.nsamples),
-    .start_gate     (u_drain.read_start),
-    .issue_gate     (u_drain.issue),
-    .group_gate     (u_drain.group_start),
     .first_gate     (u_drain.first_word_load),
     .second_gate    (u_drain.second_word_load),
     .move_gate      (u_drain.words_move),
     .buffer_gate    (u_packer.buffer_load),
-    .slot_gate      (u_slots.update),
     .first_word     (u_drain.first_word_q),
     .second_word    (u_drain.second_word_q)
 );
