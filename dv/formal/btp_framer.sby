@@ -22,6 +22,8 @@ prep -top btp_framer_formal
 flatten
 slots: select -assert-count 3 w:dut.read_energy w:dut.read_saturated w:dut.read_warmup
 slots: cutpoint w:dut.read_energy w:dut.read_saturated w:dut.read_warmup
+# Lane data registers behind clock gates, which no slot property reads
+slots: cutpoint w:dut.raw_slot_q w:dut.const_q w:dut.g_lane*u_prbs.state_q
 store: select -assert-count 1 w:energies.channel
 store: cutpoint w:energies.channel
 opt_clean
