@@ -434,10 +434,12 @@ first crossing. A copy or APB read of a raw-history word whose map bit is
 clear returns zero without a RAM access, so the words of all-masked beats are
 never read.
 
-Registers that hold data only while an event is sent are clock-gated by their
-load conditions: the word and group registers of the drain, the sample buffer
-of the packer, the slot buffer and the event-table entries. With no event held
-they see no clock. The raw slot register of a framer lane loads only when the
+The wide data registers of the readout (the word and group registers of the
+drain and the sample buffer of the packer) are clock-gated by their load
+conditions, so with no event held they see no clock. Their control fields,
+the event table and the slot buffer stay enable registers, because the formal
+proofs of the readout read them and take every flop as clocked in every
+cycle. The raw slot register of a framer lane loads only when the
 lane takes a slot, and its valid bit masks the stale contents otherwise. The
 PRBS-31 state and the channel state of the peak unit are clocked only when
 they change.

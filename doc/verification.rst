@@ -637,7 +637,10 @@ and generate indices, so the rows that still burn with channels masked can be
 named.
 
 The clock gating behind the masked figure is checked in every test by the bound
-assertions in the following table.
+assertions in the following table. The formal proofs take every flop as
+clocked in every cycle and fail on a clock-gate latch, so a gated register
+must be cut from a proof or left out of its cone. The slot proof of the framer
+cuts the lane data registers for that reason.
 
 .. list-table:: Gating assertions
    :header-rows: 1
@@ -667,5 +670,5 @@ assertions in the following table.
      - The raw-history RAM is read only for a word whose map bit is set
    * - ``a_idle_gates_closed``, ``a_idle_words_hold``
      - ``btp_readout_checker``
-     - With no event held and no slot ready, every data clock gate of the drain,
-       packer and slot buffer is closed
+     - With no event held and no slot ready, every data clock gate of the drain
+       and the packer is closed
