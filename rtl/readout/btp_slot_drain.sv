@@ -175,16 +175,33 @@ module btp_slot_drain
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (pending_valid_q && !pending_second_q) begin
-      first_word_q <= ram_data;
-    end
+  // The wide word and group registers are clock-gated by their loads
+  logic first_word_load;
+  logic first_word_clk;
+  logic second_word_load;
+  logic second_word_clk;
+
+  assign first_word_load  = pending_valid_q && !pending_second_q;
+  assign second_word_load = pending_valid_q && pending_second_q;
+
+  btp_clock_gate u_first_word_gate (
+      .clk      (clk),
+      .enable   (first_word_load),
+      .gated_clk(first_word_clk)
+  );
+
+  btp_clock_gate u_second_word_gate (
+      .clk      (clk),
+      .enable   (second_word_load),
+      .gated_clk(second_word_clk)
+  );
+
+  always_ff @(posedge first_word_clk) begin
+    first_word_q <= ram_data;
   end
 
-  always_ff @(posedge clk) begin
-    if (pending_valid_q && pending_second_q) begin
-      second_word_q <= ram_data;
-    end
+  always_ff @(posedge second_word_clk) begin
+    second_word_q <= ram_data;
   end
 
   always_ff @(posedge clk) begin
@@ -234,9 +251,20 @@ module btp_slot_drain
     end
   end
 
+  logic move_clk;
+
+  btp_clock_gate u_move_gate (
+      .clk      (clk),
+      .enable   (words_move),
+      .gated_clk(move_clk)
+  );
+
+  always_ff @(posedge move_clk) begin
+    group_q <= extract(first_word_q, second_word_q, words_nsamples_q);
+  end
+
   always_ff @(posedge clk) begin
     if (words_move) begin
-      group_q       <= extract(first_word_q, second_word_q, words_nsamples_q);
       group_count_q <= GROUP_COUNT_W'(words_nsamples_q) << $clog2(CH_PER_BEAT);
       group_last_q  <= words_last_q;
       group_tag_q   <= words_tag_q;
