@@ -160,7 +160,7 @@ following table.
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy data register clocked for zero words | The 240-bit any-nonzero OR of a spy word no longer feeds the data register's clock-gate enable, which now comes from registers (475.8 ps at the slow corner before placement, against 949.4 ps for the OR). The OR now feeds only the write and skip flops. The data register therefore also loads words that are zero, which adds clock power when many channels are masked or quiet. No test reads spy words written after an unfreeze, so a gate enable that misses the resume is caught only by the history checker in `raw_freeze`. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
-| Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. A build of the current small netlist was stopped after 48 minutes at 3.3 GB for lack of memory, and the large netlist build never had the 14 GB it needs. |
+| Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. The Verilator build of the current large netlist ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench fix that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). It has not been tried since, and the small netlist test was not run either. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
