@@ -118,7 +118,7 @@ The figures below were measured with the make target named in each row.
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943) | `make synth BTP_BUILD=small` |
-| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | not measured (see known issues) | `make power` |
+| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | 41.1 % (15.11 mW masked, 36.74 mW enabled), on the synthesized large netlist of the tree before the clock-gating changes listed in the known issues, without clock tree or wire parasitics. Both replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,203 flop outputs and 99.7 % of all cell outputs annotated. Largest masked parts: raw history 2.57 mW, spy history 2.60, peak 2.41, ingress 2.34, FIR 1.92, readout 1.85, framer 1.05 | `make power` |
 
 ## Layout
 
@@ -155,7 +155,7 @@ following table.
 
 | Issue | Reason |
 |---|---|
-| Power ratio not measured | `make power` simulates the synthesized large netlist on the power test and reads its SAIF into OpenSTA. The Verilator build of the 560,000-cell netlist needs about 14 GB free, which the shared 24 GB machine never had, so there is no activity and no figure. This is the fourth attempt without a figure. The scripts were checked on a three-cell netlist, where they annotated every net and flop output and failed on a SAIF under the wrong scope. When measured, the figure comes from the synthesized netlist, not a routed one, because the whole large build cannot be routed on these machines. |
+| Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
 | Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and ingress, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy data register clocked for zero words | The 240-bit any-nonzero OR of a spy word no longer feeds the data register's clock-gate enable, which now comes from registers (475.8 ps at the slow corner before placement, against 949.4 ps for the OR). The OR now feeds only the write and skip flops. The data register therefore also loads words that are zero, which adds clock power when many channels are masked or quiet. No test reads spy words written after an unfreeze, so a gate enable that misses the resume is caught only by the history checker in `raw_freeze`. |
