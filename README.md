@@ -120,7 +120,7 @@ The figures below were measured with the make target named in each row.
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +236.7 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q` | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 578,231 cells and 43 fakeram macros (control 297,132 with its 64 configuration tiles, FIR 136,011, ingress 53,585 with 12 macros, readout 28,297 with 6, peak 24,279 with 8, history 23,671 with 17, framer 15,092) | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze` and `playback` pass in both builds, latency 33 cycles. The large `playback` run checked 1,617 frames and 103,488 energies with the test memory on its `fakeram7_256x32` macros. After the small build's test memory moved to `fakeram7_128x64` macros, `smoke` and `playback` pass again in the small build (912 frames, 14,592 energies in `playback`). With the calibration LUT on one `fakeram7_2048x39` macro per bank, all four tests pass in both builds, and `numpy` matched all 38,400 (large) and 6,400 (small) energies exactly | `make test-asap7` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, latency 33 cycles, with one clock gate per macro and the LUT on `fakeram7_2048x39` macros. Large `numpy` checked 40,512 energies and large `playback` 103,488, small `numpy` 6,784 and small `playback` 14,592 | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds on the netlists of the current RTL, 319 cycles checked, no macro clocked without `ce_in` | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
