@@ -129,7 +129,7 @@ The figures below were measured with the make target named in each row.
 
 ## Layout
 
-The large build is about 560,000 cells, so the stock OpenROAD flow lays out the
+The large build is about 580,000 cells, so the stock OpenROAD flow lays out the
 block unit by unit, from one `syn/config.mk` and one `syn/constraint.sdc` at
 440 MHz. A unit with interface ports gets a wrapper with flat ports in
 `syn/pnr/`. Port delays are taken from the clock at one register of the unit,
