@@ -117,14 +117,14 @@ The figures below were measured with the make target named in each row.
 | Cover points of the test plan | every point hit | 76 of 76 (large), 71 of 71 (small) | `make coverage` |
 | Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 98 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
-| Setup slack before placement, data pins, large build, 440 MHz | not negative | +236.7 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q` | `make synth` |
+| Setup slack before placement, data pins, large build, 440 MHz | not negative | +237.6 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q` | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
-| Cells and macros, large build after synthesis | | 578,231 cells and 43 fakeram macros (control 297,132 with its 64 configuration tiles, FIR 136,011, ingress 53,585 with 12 macros, readout 28,297 with 6, peak 24,279 with 8, history 23,671 with 17, framer 15,092) | `make synth` |
+| Cells and macros, large build after synthesis | | 576,668 cells and 43 fakeram macros (control 297,266 with its 64 configuration tiles, FIR 136,122, ingress 53,598 with 12 macros, history 23,830 with 17, readout 25,403 with 6, peak 24,363 with 8, framer 15,922) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, latency 33 cycles, with one clock gate per macro and the LUT on `fakeram7_2048x39` macros. Large `numpy` checked 40,512 energies and large `playback` 103,488, small `numpy` 6,784 and small `playback` 14,592 | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds on the netlists of the current RTL, 319 cycles checked, no macro clocked without `ce_in` | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
-| Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build) | `make synth BTP_BUILD=small` |
-| Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943) | `make synth BTP_BUILD=small` |
+| Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
 | Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | 41.1 % (15.11 mW masked, 36.74 mW enabled), on the synthesized large netlist of the tree before the clock-gating changes listed in the known issues, without clock tree or wire parasitics. Both replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,203 flop outputs and 99.7 % of all cell outputs annotated. Largest masked parts: raw history 2.57 mW, spy history 2.60, peak 2.41, ingress 2.34, FIR 1.92, readout 1.85, framer 1.05 | `make power` |
 
 ## Layout
