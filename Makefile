@@ -370,7 +370,7 @@ $(REPLAY_SEQ):
 	mv $@.part $@
 
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
-                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py
+                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py
 	@mkdir -p $(POWER_DIR)/$*
 	$(POWER_RTL) +test=power $(if $(filter masked,$*),+power_masked) +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \

@@ -8,27 +8,15 @@ import os
 import re
 import sys
 
-MODULE = re.compile(r"^\s*module\s+(\\\S+|[A-Za-z_][\w$]*)")
-INSTANCE = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(")
-KEYWORDS = {"module", "input", "output", "inout", "wire", "reg", "assign", "endmodule"}
+from btp_cells import parse
+
 C_FIELDS = 18
 
 
 def parse_netlist(path):
     """Instances of every module: {module: {instance: cell}}, names unescaped."""
-    modules = {}
-    current = None
-    with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            found = MODULE.match(line)
-            if found:
-                current = found.group(1).lstrip("\\")
-                modules[current] = {}
-                continue
-            found = INSTANCE.match(line)
-            if current is not None and found and found.group(1) not in KEYWORDS:
-                modules[current][found.group(2).lstrip("\\")] = found.group(1).lstrip("\\")
-    return modules
+    return {module: {instance: cell for cell, instance in instances}
+            for module, instances in parse(path).items()}
 
 
 def escape(name):
