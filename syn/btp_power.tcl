@@ -22,6 +22,7 @@ set nets_annotated 0
 set flops 0
 set flops_annotated 0
 set macros {}
+array set register_cells {}
 foreach cell [get_cells -hierarchical *] {
   if {[get_property $cell is_hierarchical]} {
     continue
@@ -31,6 +32,18 @@ foreach cell [get_cells -hierarchical *] {
     lappend macros $cell
   }
   set flop [string match DFF* $ref]
+
+  # Flops are summed by register and clock gates by instance, each named by
+  # its hierarchy without bit or generate indices
+  if {$flop || [string match ICG* $ref]} {
+    set name [get_full_name $cell]
+    if {$flop} {
+      regsub {\$_.*$} $name {} name
+    }
+    regsub -all {\[[0-9]+\]} $name {} name
+    lappend register_cells([expr {$flop ? "flops" : "gates"}]:$name) $cell
+  }
+
   foreach pin [get_pins -quiet -of_objects $cell -filter "direction == output"] {
     set origin [lindex [get_property $pin activity] 2]
     set annotated [expr {$origin eq "vcd" || $origin eq "saif"}]
@@ -82,35 +95,18 @@ if {[llength $macros] > 0} {
 # -----------------------------------------------------------------------------
 # Power by register and clock gate
 # -----------------------------------------------------------------------------
-# Flops are summed by register and clock gates by instance, each named by its
-# hierarchy without bit or generate indices. Each row has the columns of
-# report_power -instances.
+# Each row has the columns of report_power -instances.
 set scene [sta::cmd_scene]
 array set register_power {}
-foreach cell [get_cells -hierarchical *] {
-  if {[get_property $cell is_hierarchical]} {
-    continue
-  }
-  set ref [get_property $cell ref_name]
-  if {[string match DFF* $ref]} {
-    set name [get_full_name $cell]
-    regsub {\$_.*$} $name {} name
-    regsub -all {\[[0-9]+\]} $name {} name
-    set name "flops:$name"
-  } elseif {[string match ICG* $ref]} {
-    set name [get_full_name $cell]
-    regsub -all {\[[0-9]+\]} $name {} name
-    set name "gates:$name"
-  } else {
-    continue
-  }
-  set power [sta::instance_power $cell $scene]
-  if {![info exists register_power($name)]} {
-    set register_power($name) {0 0 0 0}
-  }
-  set sum {}
-  foreach old $register_power($name) new $power {
-    lappend sum [expr {$old + $new}]
+foreach name [array names register_cells] {
+  set sum {0 0 0 0}
+  foreach cell $register_cells($name) {
+    set power [sta::instance_power $cell $scene]
+    set total {}
+    foreach old $sum new $power {
+      lappend total [expr {$old + $new}]
+    }
+    set sum $total
   }
   set register_power($name) $sum
 }
