@@ -112,6 +112,18 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``raw_freeze``
      -
      -
+   * - Spy history: words of masked channels read as zero. A mask that
+       masks enabled channels and enables masked ones in the same spy words
+       is written while recording and while frozen, and the crossings around
+       each change are read. After an unfreeze at phase 0 and at phase 6 the
+       crossings around the resume are read, the first crossing recorded
+       after it included. The specification does not give the cycle of a
+       crossing's first spy word, so a crossing that starts before the
+       request and ends its spy words after it may read as its own words or
+       as those of the crossing it would replace
+     - ``spy_resume``
+     - ``cov_spy_mask_swap``, ``cov_spy_read_after_unfreeze``
+     -
    * - Freeze and unfreeze
      - ``raw_freeze``
      - ``cov_freeze_events_waiting``, ``cov_unfreeze_events_waiting``
@@ -240,6 +252,13 @@ are listed in the following table.
        are in the derandomizer
    * - ``cov_unfreeze_events_waiting``
      - A raw unfreeze is requested while events are in the derandomizer
+   * - ``cov_spy_mask_swap``
+     - A ``MASK0`` or ``MASK1`` write masks an enabled channel and enables a
+       masked one while the spy history records, taken from the spy triggers
+       and unfreezes seen at the ports
+   * - ``cov_spy_read_after_unfreeze``
+     - A spy history read completes without PSLVERR after a spy unfreeze
+       since the last core reset
    * - ``cov_flat_top_input``
      - A beat carries a channel whose four samples are all 4095
    * - ``cov_saturated_energy``

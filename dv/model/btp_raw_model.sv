@@ -23,6 +23,7 @@ package btp_raw_model_pkg;
   localparam int unsigned READ_EARLY = 1;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam int unsigned MAX_RAW_REPORTS = 30;
+  localparam int unsigned SPY_OPEN_DEPTH = 4;
 
   // A slot leaves the readout when the framer takes it, three cycles before
   // frame_start, and is on the lanes until the frame ends. An event is held
@@ -293,7 +294,9 @@ package btp_raw_model_pkg;
     logic            [   SPY_W-1:0] spy_odd     [NUM_CHANNELS];
     logic            [ENERGY_W-1:0] spy_energy  [NUM_CHANNELS];
     bit                             spy_care    [NUM_CHANNELS];
+    bit                             spy_enabled [NUM_CHANNELS];
     bit                             spy_done;
+    btp_raw_xing                    spy_prior;
 
     function new(longint unsigned start, longint number_seq, int unsigned num);
       t0 = start;
@@ -303,6 +306,7 @@ package btp_raw_model_pkg;
       spy_state = REC_NO;
       beats_taken = 0;
       spy_done = 0;
+      spy_prior = null;
       foreach (word[k]) begin
         word[k] = '0;
         written[k] = 0;
@@ -352,6 +356,7 @@ package btp_raw_model_pkg;
     longint unsigned              apb_checked;
     longint unsigned              hist_reads_checked;
     longint unsigned              spy_reads_checked;
+    longint unsigned              spy_reads_open;
 
     // Configuration
     int unsigned                  lookback;
@@ -428,6 +433,7 @@ package btp_raw_model_pkg;
       apb_checked = 0;
       hist_reads_checked = 0;
       spy_reads_checked = 0;
+      spy_reads_open = 0;
       st_raw_frozen = new(0);
       st_spy_frozen = new(0);
       overflow_clear_cycle = 0;
@@ -640,6 +646,7 @@ package btp_raw_model_pkg;
       x = by_t0[t0];
       if (x.seq < seq_base) return;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
+        x.spy_enabled[c] = enabled[c];
         if (enabled[c]) begin
           x.spy_even[c] = saturate_spy(fir[c][0] >>> scale[c]);
           x.spy_odd[c] = saturate_spy(fir[c][1] >>> scale[c]);
@@ -700,7 +707,8 @@ package btp_raw_model_pkg;
     // A crossing whose spy words are all written after the request is
     // recorded, and one written across the request may or may not be. The
     // status clears somewhere in that span, so it is left open until the
-    // first certain crossing has been written.
+    // first certain crossing has been written. An open crossing keeps the
+    // crossing it would replace, so a read of its position may give either.
     local function void unfreeze_spy(longint unsigned access);
       if (!spy_frozen) begin
         if (spy_stopping) report("spy unfreeze before the freeze completed is not modelled");
@@ -716,6 +724,7 @@ package btp_raw_model_pkg;
         if (x.seq < seq_base || x.spy_state != REC_NO || x.t0 >= access) continue;
         if (x.t0 + SPY_DONE <= access) continue;
         x.spy_state = REC_UNKNOWN;
+        x.spy_prior = spy_ring[spy_pos(x.seq)];
         if (x.spy_done) spy_ring[spy_pos(x.seq)] = x;
       end
       if (current != null && current.t0 == access) resume_spy(current);
@@ -1199,6 +1208,7 @@ package btp_raw_model_pkg;
       logic [31:0] expected;
       logic [31:0] care;
       expect_e expected_error;
+      logic [31:0] alternatives[$];
       longint unsigned first;
       bit check_range;
       longint unsigned low;
@@ -1312,7 +1322,8 @@ package btp_raw_model_pkg;
           if (cycle > cuts.deadline(first, addr))
             report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
           if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
-          else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
+          else if (addr < A_SPY_END)
+            spy_read(first, cycle, addr, expected, care, expected_error, alternatives);
           else expected_error = EXPECT_1;
         end
       endcase
@@ -1331,8 +1342,21 @@ package btp_raw_model_pkg;
           report($sformatf("OVERFLOW_COUNT read %0d, expected %0d to %0d", in.apb_rdata, low, high
                  ));
       end else if (((in.apb_rdata ^ expected) & care) !== '0) begin
-        report($sformatf("APB read %h: %h, expected %h, care %h", addr, in.apb_rdata, expected, care
-               ));
+        bit matched;
+        matched = 0;
+        foreach (alternatives[i]) if (((in.apb_rdata ^ alternatives[i]) & care) === '0) matched = 1;
+        if (alternatives.size() == 0)
+          report($sformatf(
+                 "APB read %h: %h, expected %h, care %h", addr, in.apb_rdata, expected, care));
+        else if (!matched)
+          report($sformatf(
+                 "APB read %h: %h, expected %h or one of %p, care %h",
+                 addr,
+                 in.apb_rdata,
+                 expected,
+                 alternatives,
+                 care
+                 ));
       end
     endfunction
 
@@ -1402,10 +1426,13 @@ package btp_raw_model_pkg;
       if (!ring_care[p][k]) care = '0;
     endfunction
 
-    // Spy history window: h = 0 scaled outputs, h = 1 energy
+    // Spy history window: h = 0 scaled outputs, h = 1 energy. A position
+    // whose crossing is open may read as that crossing or as any crossing it
+    // would have replaced, so those are returned as alternatives.
     local function void spy_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
                                  output logic [31:0] expected, output logic [31:0] care,
-                                 output expect_e expected_error);
+                                 output expect_e expected_error,
+                                 output logic [31:0] alternatives[$]);
       int unsigned offset;
       int unsigned p;
       int unsigned c;
@@ -1418,6 +1445,7 @@ package btp_raw_model_pkg;
       h = (offset % 8) / 4;
       expected = '0;
       care = '1;
+      alternatives.delete();
       if (c >= NUM_CHANNELS) begin
         expected_error = EXPECT_1;
         return;
@@ -1430,14 +1458,46 @@ package btp_raw_model_pkg;
       expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
       if (frozen == 0) return;
       x = spy_ring[p];
-      if (x == null || !x.spy_done || x.spy_state != REC_YES) begin
+      if (!spy_word(x, c, h, expected, care)) begin
         care = '0;
         return;
       end
-      spy_reads_checked++;
-      if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
-      else expected = {24'd0, x.spy_energy[c]};
+      if (x != null && x.spy_state == REC_UNKNOWN) begin
+        for (int depth = 0; depth < SPY_OPEN_DEPTH; depth++) begin
+          logic [31:0] value;
+          logic [31:0] value_care;
+          x = x.spy_prior;
+          if (!spy_word(x, c, h, value, value_care) || value_care != care) begin
+            care = '0;
+            alternatives.delete();
+            return;
+          end
+          alternatives.push_back(value);
+          if (x == null || x.spy_state != REC_UNKNOWN) break;
+        end
+        if (x != null && x.spy_state == REC_UNKNOWN) begin
+          care = '0;
+          alternatives.delete();
+          return;
+        end
+        spy_reads_open++;
+      end else begin
+        spy_reads_checked++;
+      end
+    endfunction
+
+    // Word of the crossing held at a ring position. A position not written
+    // since rst_n reads as zero, because rst_n clears the map.
+    local function bit spy_word(btp_raw_xing x, int unsigned c, int unsigned h,
+                                output logic [31:0] value, output logic [31:0] care);
+      value = '0;
+      care  = '1;
+      if (x == null || x.seq < seq_base) return 1;
+      if (!x.spy_done || x.spy_state == REC_NO) return 0;
+      if (h == 0) value = {x.spy_odd[c], x.spy_even[c]};
+      else value = {24'd0, x.spy_energy[c]};
       if (!x.spy_care[c]) care = '0;
+      return 1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1449,6 +1509,11 @@ package btp_raw_model_pkg;
 
     function bit spy_is_frozen();
       return spy_frozen;
+    endfunction
+
+    // Crossing held at a spy ring position, null when none was recorded there
+    function btp_raw_xing spy_held(int unsigned p);
+      return spy_ring[p%SPY_XINGS];
     endfunction
 
     function bit raw_unfreeze_held();

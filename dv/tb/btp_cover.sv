@@ -32,6 +32,8 @@ module btp_cover
   localparam logic [19:0] ADDR_BANK_SWAP = 20'h00014;
   localparam logic [19:0] ADDR_ORBIT_LEN = 20'h00020;
   localparam logic [19:0] ADDR_BCR_OFFSET = 20'h00024;
+  localparam logic [19:0] ADDR_MASK0 = 20'h00030;
+  localparam logic [19:0] ADDR_MASK1 = 20'h00034;
   localparam logic [19:0] ADDR_LANE_MODE = 20'h00040;
   localparam logic [19:0] ADDR_READOUT_CFG = 20'h000C0;
   localparam logic [19:0] ADDR_FREEZE_CFG = 20'h000C4;
@@ -40,6 +42,8 @@ module btp_cover
   localparam logic [19:0] ADDR_PLAYBACK_CMD = 20'h000E4;
   localparam logic [19:0] ADDR_TEST_MEM = 20'h80000;
   localparam logic [19:0] ADDR_TEST_END = 20'hA0000;
+  localparam logic [19:0] ADDR_SPY_MEM = 20'hC0000;
+  localparam logic [19:0] ADDR_SPY_END = 20'hD0000;
 
   localparam int unsigned XING_MAX = (1 << XING_W) - 1;
   localparam int unsigned RECENT_FRAME_CYCLES = 2 * PHASES;
@@ -71,6 +75,8 @@ module btp_cover
   logic [           LOOKBACK_W-1:0] lookback_q;
   logic [           NSAMPLES_W-1:0] nsamples_q;
   logic                             freeze_raw_on_accept_q;
+  logic                             freeze_spy_on_accept_q;
+  logic [                     63:0] mask_q;
   logic [               XING_W-1:0] orbit_len_q;
   logic [               XING_W-1:0] bcr_offset_q;
 
@@ -80,6 +86,8 @@ module btp_cover
       lookback_q             <= '0;
       nsamples_q             <= NSAMPLES_W'(NSAMPLES_MAX);
       freeze_raw_on_accept_q <= 1'b0;
+      freeze_spy_on_accept_q <= 1'b0;
+      mask_q                 <= '1;
       orbit_len_q            <= XING_W'(ORBIT_DEFAULT);
       bcr_offset_q           <= '0;
     end else if (apb_write) begin
@@ -89,7 +97,12 @@ module btp_cover
           lookback_q <= pwdata[LOOKBACK_W-1:0];
           nsamples_q <= pwdata[8+:NSAMPLES_W];
         end
-        ADDR_FREEZE_CFG: freeze_raw_on_accept_q <= pwdata[0];
+        ADDR_FREEZE_CFG: begin
+          freeze_raw_on_accept_q <= pwdata[0];
+          freeze_spy_on_accept_q <= pwdata[1];
+        end
+        ADDR_MASK0: mask_q[31:0] <= pwdata[31:0];
+        ADDR_MASK1: mask_q[63:32] <= pwdata;
         ADDR_ORBIT_LEN: orbit_len_q <= pwdata[XING_W-1:0];
         ADDR_BCR_OFFSET: bcr_offset_q <= pwdata[XING_W-1:0];
         default: ;
@@ -499,6 +512,55 @@ module btp_cover
       (l1a_ok && freeze_raw_on_accept_q);
   assign raw_unfreeze = apb_write && paddr == ADDR_FREEZE_CMD && pwdata[2];
 
+  // ---------------------------------------------------------------------------
+  // Spy history, from the freeze commands and accepts
+  // ---------------------------------------------------------------------------
+  // Recording is taken as stopped from the trigger on, which the ports show,
+  // rather than from the crossing after it.
+  logic        spy_recording_q;
+  logic        spy_unfrozen_q;
+  logic        spy_trigger;
+  logic        spy_unfreeze;
+  logic [63:0] mask_written;
+  logic        mask_write;
+  logic        mask_swap;
+  logic        spy_read_ok;
+
+  assign spy_trigger = (apb_write && paddr == ADDR_FREEZE_CMD && pwdata[1]) ||
+      (l1a_ok && freeze_spy_on_accept_q);
+  assign spy_unfreeze = apb_write && paddr == ADDR_FREEZE_CMD && pwdata[3];
+  assign spy_read_ok = apb_done && !pwrite && !pslverr && paddr >= ADDR_SPY_MEM &&
+      paddr < ADDR_SPY_END;
+
+  always_comb begin
+    mask_written = mask_q;
+    mask_write   = 1'b0;
+    if (apb_write && paddr == ADDR_MASK0) begin
+      mask_written[31:0] = pwdata[31:0];
+      mask_write         = 1'b1;
+    end
+    if (apb_write && paddr == ADDR_MASK1) begin
+      mask_written[63:32] = pwdata;
+      mask_write          = 1'b1;
+    end
+  end
+
+  // Reserved bits of a small-build MASK0 write do not count
+  assign mask_swap = mask_write && |(mask_written[NUM_CHANNELS-1:0] & ~mask_q[NUM_CHANNELS-1:0]) &&
+      |(~mask_written[NUM_CHANNELS-1:0] & mask_q[NUM_CHANNELS-1:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_recording_q <= 1'b1;
+      spy_unfrozen_q  <= 1'b0;
+    end else if (spy_unfreeze) begin
+      spy_recording_q <= 1'b1;
+      spy_unfrozen_q  <= 1'b1;
+    end else if (spy_trigger) begin
+      spy_recording_q <= 1'b0;
+    end
+  end
+
   cov_mode_change_in_flight :
   cover property (@(posedge clk) mode_write && in_flight_q);
 
@@ -516,6 +578,12 @@ module btp_cover
 
   cov_unfreeze_events_waiting :
   cover property (@(posedge clk) rst_n && raw_unfreeze && events_q != 0);
+
+  cov_spy_mask_swap :
+  cover property (@(posedge clk) rst_n && spy_recording_q && mask_swap);
+
+  cov_spy_read_after_unfreeze :
+  cover property (@(posedge clk) rst_n && spy_unfrozen_q && spy_read_ok);
 
   cov_flat_top_input :
   cover property (@(posedge clk) rst_n && flat_top_beat);

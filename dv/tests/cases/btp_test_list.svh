@@ -207,6 +207,7 @@ endfunction
 `include "btp_test_playback_edges.svh"
 `include "btp_test_raw_edge.svh"
 `include "btp_test_apb_cut.svh"
+`include "btp_test_spy_resume.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -242,7 +243,8 @@ string test_names[$] = '{
     "playback_edges",
     "raw_edge",
     "raw_load",
-    "apb_cut"
+    "apb_cut",
+    "spy_resume"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -284,6 +286,7 @@ task automatic run_test(string name);
     "playback_edges": fork test_playback_edges(); join
     "raw_edge":    fork test_raw_edge(); join
     "apb_cut":     fork test_apb_cut(); join
+    "spy_resume":  fork test_spy_resume(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask

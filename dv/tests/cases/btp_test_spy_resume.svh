@@ -1,0 +1,205 @@
+// =============================================================================
+// btp_test_spy_resume.svh : spy words across mask changes and unfreezes
+// =============================================================================
+
+// Enabled channels, repeated every 16 channels. The first enables one channel
+// in every group of four, and each change masks some enabled channels and
+// enables some masked ones, in spy words that other channels keep written.
+localparam bit [15:0] SPY_PATTERN_A = 16'h2481;
+localparam bit [15:0] SPY_PATTERN_B = 16'h0D10;
+localparam bit [15:0] SPY_PATTERN_C = 16'h4921;
+
+// Every channel pulses once in 40 samples, at an offset of its own
+localparam int unsigned SPY_PULSE_PERIOD = 40;
+localparam int unsigned SPY_PULSE_LENGTH = 12;
+
+// Ring positions read around each point of interest
+localparam int unsigned SPY_CHANGE_BEFORE = 3;
+localparam int unsigned SPY_CHANGE_AFTER = 3;
+localparam int unsigned SPY_RESUME_BEFORE = 3;
+localparam int unsigned SPY_RESUME_AFTER = 3;
+
+longint unsigned spy_planned;
+longint unsigned spy_masked_words;
+longint unsigned spy_open_words;
+longint unsigned spy_exact_words;
+longint unsigned spy_nonzero_words;
+
+function automatic bit [NUM_CHANNELS-1:0] spy_channels(bit [15:0] pattern);
+  bit [NUM_CHANNELS-1:0] enabled;
+  for (int c = 0; c < NUM_CHANNELS; c++) enabled[c] = pattern[c%16];
+  return enabled;
+endfunction
+
+function automatic btp_xing_data_t spy_resume_xing(int unsigned n);
+  int shape[SPY_PULSE_LENGTH] = '{30, 100, 80, 55, 35, 20, 12, 6, 3, 1, 0, 0};
+  btp_xing_data_t x;
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    for (int s = 0; s < SAMPLES_PER_CH; s++) begin
+      int unsigned t;
+      int unsigned height;
+      int value;
+      t = SAMPLES_PER_CH * n + s + 13 * c;
+      height = 150 + 60 * ((7 * c + 11 * (t / SPY_PULSE_PERIOD)) % 19);
+      value = adc.baseline;
+      if (t % SPY_PULSE_PERIOD < SPY_PULSE_LENGTH)
+        value += int'(height) * shape[t%SPY_PULSE_PERIOD] / 100;
+      x.sample[c][s] = ADC_W'(value);
+    end
+  end
+  return x;
+endfunction
+
+// New mask with the first write's access cycle at `phase` of a crossing.
+// Returns the model's crossing of that access cycle.
+task automatic spy_mask_at(bit [15:0] pattern, int unsigned phase, output longint seq);
+  wait_phase((phase + PHASES - 2) % PHASES);
+  apb.write_ok(REG_MASK0, 32'(~spy_channels(pattern)));
+  seq = model.raw.seq;
+  $display("spy_resume: mask %h written at phase %0d, crossing seq %0d", pattern, phase_of(
+           apb.last_access_cycle), seq);
+  expect_true(phase_of(apb.last_access_cycle) == phase, "mask write missed its phase");
+  if (NUM_CHANNELS > 32) apb.write_ok(REG_MASK1, 32'(~spy_channels(pattern) >> 32));
+endtask
+
+task automatic spy_freeze_wait();
+  wait_status_bit(RAW_ST_SPY_FROZEN, 1, 6, "spy freeze");
+  expect_true(model.raw.spy_is_frozen(), "model spy history not frozen");
+endtask
+
+// Both words of every channel at the positions of crossings first_seq to
+// last_seq, sorted by what the model holds there
+task automatic spy_read_crossings(longint first_seq, longint last_seq, string what);
+  longint unsigned before_exact;
+  longint unsigned before_open;
+  int unsigned planned;
+  before_exact = model.raw.spy_reads_checked;
+  before_open = model.raw.spy_reads_open;
+  planned = 0;
+  for (longint s = first_seq; s <= last_seq; s++) begin
+    int unsigned p;
+    btp_raw_model_pkg::btp_raw_xing x;
+    p = model.raw.spy_pos(s);
+    x = model.raw.spy_held(p);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int h = 0; h < 2; h++) begin
+        logic [31:0] data;
+        apb.read_ok(RAW_SPY_MEM + 20'(8 * (64 * p + c) + 4 * h), data);
+        planned++;
+
+        // Masked channels record zeros
+        if (x != null && x.spy_state == btp_raw_model_pkg::REC_YES && !x.spy_enabled[c]) begin
+          expect_true(
+              data == '0, $sformatf(
+              "spy position %0d channel %0d word %0d of a masked channel reads %h", p, c, h, data));
+          spy_masked_words++;
+        end else if (x != null && x.spy_state == btp_raw_model_pkg::REC_YES) begin
+          if ((h == 0) ? ({x.spy_odd[c], x.spy_even[c]} != '0) : (x.spy_energy[c] != '0))
+            spy_nonzero_words++;
+        end
+      end
+    end
+  end
+  spy_planned += planned;
+  spy_exact_words += model.raw.spy_reads_checked - before_exact;
+  spy_open_words += model.raw.spy_reads_open - before_open;
+  $display("spy_resume: %s, crossings seq %0d to %0d: %0d words read, %0d exact, %0d open", what,
+           first_seq, last_seq, planned, model.raw.spy_reads_checked - before_exact,
+           model.raw.spy_reads_open - before_open);
+endtask
+
+task automatic test_spy_resume();
+  longint change_seq;
+  longint stop_seq;
+  longint resume_seq;
+  int unsigned next_xing;
+
+  spy_planned = 0;
+  spy_masked_words = 0;
+  spy_open_words = 0;
+  spy_exact_words = 0;
+  spy_nonzero_words = 0;
+
+  // Channels: quiet and offset pedestals, four tap sets, three scales
+  for (int c = 0; c < NUM_CHANNELS; c++) begin
+    int taps[TAPS];
+    load_lut_linear(c);
+    set_channel(c, adc.baseline - 40 * (c % 2), 0, 0, 2 + c % 3);
+    shaping_taps((c / 2) % 4, taps);
+    set_taps(0, c, taps);
+  end
+  set_mask(~spy_channels(SPY_PATTERN_A));
+
+  next_xing = 0;
+  fork
+    forever begin
+      while (adc.xing_queue.size() < 4) begin
+        adc.queue_crossing(spy_resume_xing(next_xing));
+        next_xing++;
+      end
+      @(adc.xing_start);
+    end
+  join_none
+  start_and_warm_up();
+
+  // Mask change while recording
+  wait_crossings(12);
+  spy_mask_at(SPY_PATTERN_B, 1, change_seq);
+  wait_crossings(12);
+
+  // Software freeze, then the crossings around the change and the last ones
+  wait_phase(4);
+  freeze_command(FREEZE_TRIGGER_SPY);
+  spy_freeze_wait();
+  stop_seq = model.raw.spy_stop_seq;
+  spy_read_crossings(change_seq - SPY_CHANGE_BEFORE, change_seq + SPY_CHANGE_AFTER, "mask change");
+  spy_read_crossings(stop_seq - 1, stop_seq, "before the freeze");
+  spy_read_crossings(stop_seq + 1, stop_seq + 1, "not recorded since reset");
+
+  // Mask changed while frozen, unfreeze with the access cycle on a crossing start
+  spy_mask_at(SPY_PATTERN_C, 5, change_seq);
+  wait_crossings(3);
+  wait_phase(PHASES - 2);
+  freeze_command(FREEZE_UNFREEZE_SPY);
+  resume_seq = model.raw.seq;
+  $display("spy_resume: unfreeze at phase %0d, crossing seq %0d", phase_of(apb.last_access_cycle),
+           resume_seq);
+  expect_true(phase_of(apb.last_access_cycle) == 0, "first unfreeze missed phase 0");
+  wait_status_bit(RAW_ST_SPY_FROZEN, 0, 6, "spy unfreeze");
+
+  // Recording again, a change, then a freeze on an accept
+  wait_crossings(6);
+  spy_mask_at(SPY_PATTERN_A, 4, change_seq);
+  wait_crossings(6);
+  apb.write_ok(RAW_FREEZE_CFG, 2);
+  raw_accept();
+  spy_freeze_wait();
+  apb.write_ok(RAW_FREEZE_CFG, 0);
+  stop_seq = model.raw.spy_stop_seq;
+  spy_read_crossings(resume_seq - SPY_RESUME_BEFORE, resume_seq + SPY_RESUME_AFTER, "first resume");
+  spy_read_crossings(change_seq - 1, change_seq + 1, "mask change after the resume");
+  spy_read_crossings(stop_seq - 1, stop_seq, "accept freeze");
+
+  // Second resume, access cycle in the middle of a crossing, no mask change
+  wait_phase(4);
+  freeze_command(FREEZE_UNFREEZE_SPY);
+  resume_seq = model.raw.seq;
+  $display("spy_resume: unfreeze at phase %0d, crossing seq %0d", phase_of(apb.last_access_cycle),
+           resume_seq);
+  expect_true(phase_of(apb.last_access_cycle) == 6, "second unfreeze missed phase 6");
+  wait_crossings(8);
+  freeze_command(FREEZE_TRIGGER_SPY);
+  spy_freeze_wait();
+  spy_read_crossings(resume_seq - SPY_RESUME_BEFORE, resume_seq + SPY_RESUME_AFTER,
+                     "second resume");
+  raw_drain();
+
+  $display("STATS spy words planned=%0d exact=%0d open=%0d masked=%0d nonzero=%0d", spy_planned,
+           spy_exact_words, spy_open_words, spy_masked_words, spy_nonzero_words);
+  expect_true(
+      spy_exact_words + spy_open_words >= spy_planned, $sformatf(
+      "%0d spy words planned, only %0d checked", spy_planned, spy_exact_words + spy_open_words));
+  expect_true(spy_masked_words > 0, "no spy word of a masked channel was read");
+  expect_true(spy_nonzero_words > 0, "no non-zero spy word was read");
+  expect_true(spy_open_words > 0, "no spy word around an unfreeze was read");
+endtask
