@@ -347,11 +347,12 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 	@! grep -L "^TEST PASSED" $(NETLIST_DIR)/smoke.log $(NETLIST_DIR)/tmr.log | grep -q .
 
 # Power: the RTL power test on the macro models records every port in every
-# cycle, once with all channels enabled and once masked. Icarus replays each
-# recording on the synthesized netlist, compares every output in every cycle
-# after reset and dumps the activity of the test's window, which OpenSTA then
-# reads. The netlist of the large build is too big for a Verilator model on
-# these machines, and Icarus runs it in a few hundred megabytes.
+# cycle, once for each mask of POWER_RUNS. Icarus replays each recording on the
+# synthesized netlist, compares every output in every cycle after reset and
+# dumps the activity of the test's window, which OpenSTA then reads. The
+# netlist of the large build is too big for a Verilator model on these
+# machines, and Icarus runs it in a few hundred megabytes.
+POWER_RUNS   = enabled masked scattered
 POWER_DIR    = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
 POWER_RTL    = $(BUILD_DIR)/asap7/$(NETLIST_BUILD)/obj/Vbtp_tb
 POWER_VECTORS = $(BUILD_DIR)/$(NETLIST_BUILD)/vectors
@@ -372,7 +373,7 @@ $(REPLAY_SEQ):
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
                     $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py
 	@mkdir -p $(POWER_DIR)/$*
-	$(POWER_RTL) +test=power $(if $(filter masked,$*),+power_masked) +seed=$(SEED) \
+	$(POWER_RTL) +test=power +power_mask=$* +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +record=$(POWER_DIR)/$*.rec > $(POWER_DIR)/$*_rtl.log 2>&1 \
 	  || (tail -n 20 $(POWER_DIR)/$*_rtl.log; exit 1)
@@ -388,7 +389,7 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 	grep -q "^PASS replay" $(POWER_DIR)/$*_replay.log
 	mv $@.part $@
 
-power: vectors-$(NETLIST_BUILD) $(POWER_DIR)/enabled.vcd $(POWER_DIR)/masked.vcd
+power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)
 	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
 
 clean:

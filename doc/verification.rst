@@ -641,7 +641,7 @@ Power run
 
 The masked-power figure of ``make power`` comes from the ``power`` test. Its
 window is 220 crossings long and contains the following traffic, the same in
-both runs:
+every run:
 
 * noisy input with a pulse of 200 to 1,700 counts on every channel once in six
   crossings,
@@ -652,19 +652,48 @@ both runs:
 * four reads of ``STATUS``,
 * every lane in filtered mode and both histories recording.
 
-The test runs twice on the RTL with the macro models, once with every channel
-enabled and once with three channels in four masked (48 of 64 in the large
-build). The reference model checks every frame of both runs as in any other
-test. Each run records every port in every cycle. Icarus replays each
-recording on the synthesized netlist, compares every output with the
-recording in every cycle after reset, fails when any output differs, and dumps
-the activity of the window. The replay uses the platform cell models, except
-that the flop output switches 50 ps after the clock edge. A macro behind a
-clock gate takes its edge a few delta cycles after the ungated clock, so with
-zero-delay flops it would sample a write enable that has already changed. The
-macro models stop an Icarus run in which an input switches in the time step of
-its clock edge. OpenSTA reads that activity
-and fails the run when fewer than 95 % of flop outputs are annotated from it.
+The test runs three times on the RTL with the macro models, once with each
+channel mask of the following table, selected by ``+power_mask``. The masked
+run gives the target ratio (masked over enabled, below 40 %). Its masked
+channels are contiguous, so in the large build every masked input beat,
+history word and lane field is whole, which is the most favourable pattern for
+the clock gating. The scattered run leaves one channel enabled in every group
+of four, so no input beat is wholly masked. Its ratio is printed for
+information and is not the target.
+
+.. list-table:: Channel masks of the power runs
+   :header-rows: 1
+   :widths: 16 20 32 32
+
+   * - Run
+     - ``+power_mask``
+     - Channels masked, large build
+     - Channels masked, small build
+   * - enabled
+     - ``enabled`` (default)
+     - none
+     - none
+   * - masked
+     - ``masked``
+     - 16 to 63
+     - 4 to 15
+   * - scattered
+     - ``scattered``
+     - all but 0, 4, 8 and so on to 60
+     - all but 0, 4, 8 and 12
+
+The reference model checks every frame of every run as in any other test.
+Each run records every port in every cycle. Icarus replays each recording on
+the synthesized netlist, compares every output with the recording in every
+cycle after reset, fails when any output differs, and dumps the activity of
+the window. The replay uses the platform cell models, except that the flop
+output switches 50 ps after the clock edge. A macro behind a clock gate takes
+its edge a few delta cycles after the ungated clock, so with zero-delay flops
+it would sample a write enable that has already changed. The macro models stop
+an Icarus run in which an input switches in the time step of its clock edge.
+OpenSTA reads the activity of each run and fails the run when fewer than 95 %
+of flop outputs are annotated from it. The ratio script fails on a missing
+report section or an unparsed line.
 
 The report adds the power of every register and clock gate, summed over bit
 and generate indices, so the rows that still burn with channels masked can be

@@ -47,18 +47,20 @@ timing:
 	@grep -E "^worst slack" $(WORK)/timing_fast.rpt
 	@cat $(WORK)/cells.rpt
 
-# Activity comes from a replay of the power test on this netlist, run once with
-# 48 channels masked and once with all channels enabled, on the same input.
-POWER_DIR = $(WORK)/power
+# Activity comes from replays of the power test on this netlist, on the same
+# input, with all channels enabled, with the channels above the first quarter
+# masked, and with one channel in four enabled.
+POWER_DIR  = $(WORK)/power
+POWER_RUNS = enabled masked scattered
 
 power:
 	@mkdir -p $(POWER_DIR)
-	for run in enabled masked; do \
+	for run in $(POWER_RUNS); do \
 	  BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
 	    BTP_ACTIVITY=$(POWER_DIR)/$$run.vcd sta -no_init -exit btp_power.tcl > $(POWER_DIR)/$$run.rpt \
 	    || exit 1; \
 	done
-	python3 btp_power_ratio.py $(POWER_DIR)/enabled.rpt $(POWER_DIR)/masked.rpt
+	python3 btp_power_ratio.py $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).rpt)
 
 # -----------------------------------------------------------------------------
 # Layout

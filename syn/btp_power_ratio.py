@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# btp_power_ratio.py : masked-to-enabled power ratio from two reports
+# btp_power_ratio.py : power ratios of the masked runs
 # =============================================================================
 
 import re
@@ -16,6 +16,11 @@ GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
 SECTIONS = ("Groups", "Units", "Engines", "Macros", "Registers", "End")
 # Rows of the register table printed, largest masked power first
 REGISTER_ROWS = 40
+
+# Reports in the order given. The masked run is the target, the scattered run
+# is printed for information.
+RUNS = ("enabled", "masked", "scattered")
+TARGET_PERCENT = 40.0
 
 # Lines that carry no figure: table heads, rules and blank lines
 HEAD = re.compile(r"^\s*(Group\s+)?Internal\s+Switching\s+Leakage\s+Total\s*$|"
@@ -100,61 +105,76 @@ def read_report(path):
             "registers": registers, "counts": counts}
 
 
-def row(name, on, off):
-    ratio = f"{100.0 * off / on:6.1f} %" if on > 0 else "       -"
-    print(f"{name:32} {on:12.4e} {off:12.4e} {ratio}")
+def ratio(on, off):
+    return f"{100.0 * off / on:6.1f} %" if on > 0 else "       -"
+
+
+def row(name, values):
+    on, masked, scattered = values
+    print(f"{name:32} {on:12.4e} {masked:12.4e} {scattered:12.4e} {ratio(on, masked)} "
+          f"{ratio(on, scattered)}")
 
 
 def main():
-    if len(sys.argv) != 3:
-        raise SystemExit("usage: btp_power_ratio.py ENABLED_REPORT MASKED_REPORT")
-    enabled = read_report(sys.argv[1])
-    masked = read_report(sys.argv[2])
+    if len(sys.argv) != len(RUNS) + 1:
+        raise SystemExit("usage: btp_power_ratio.py ENABLED_REPORT MASKED_REPORT SCATTERED_REPORT")
+    reports = [read_report(path) for path in sys.argv[1:]]
+    enabled = reports[0]
     for kind in ("units", "engines", "macros", "registers"):
-        if set(enabled[kind]) != set(masked[kind]):
-            raise SystemExit(f"the two reports list different {kind}")
+        if any(set(report[kind]) != set(enabled[kind]) for report in reports[1:]):
+            raise SystemExit(f"the reports list different {kind}")
 
-    for name, report in (("enabled", enabled), ("masked", masked)):
+    for name, report in zip(RUNS, reports):
         nets, flops = report["counts"]["nets"], report["counts"]["flop outputs"]
-        print(f"{name:8} annotated: {nets[0]} of {nets[1]} cell outputs "
+        print(f"{name:9} annotated: {nets[0]} of {nets[1]} cell outputs "
               f"({100.0 * nets[0] / nets[1]:.1f} %), {flops[0]} of {flops[1]} flop outputs "
               f"({100.0 * flops[0] / flops[1]:.1f} %)")
 
-    print(f"\n{'dynamic power':32} {'enabled W':>12} {'masked W':>12} {'ratio':>8}")
-    for name in GROUPS[:-1]:
-        row(f"group {name}", enabled["groups"][name][0], masked["groups"][name][0])
-    for name in sorted(enabled["units"], key=enabled["units"].get, reverse=True):
-        row(f"unit {name}", enabled["units"][name], masked["units"][name])
-    engines_on = sum(enabled["engines"].values())
-    engines_off = sum(masked["engines"].values())
-    row(f"FIR engines ({len(enabled['engines'])})", engines_on, engines_off)
-    fir = [name for name in enabled["units"] if name == "u_fir"]
-    if fir:
-        row("FIR array less its engines", enabled["units"]["u_fir"] - engines_on,
-            masked["units"]["u_fir"] - engines_off)
-    for name in sorted(enabled["engines"]):
-        row(f"  {name}", enabled["engines"][name], masked["engines"][name])
-    row(f"RAM macros ({len(enabled['macros'])})", sum(enabled["macros"].values()),
-        sum(masked["macros"].values()))
+    # Groups and units
+    def each(kind, name):
+        return [report[kind][name] for report in reports]
 
-    print(f"\n{'enabled W':>12} {'masked W':>12} {'ratio':>8}  register or clock gate")
+    print(f"\n{'dynamic power':32} {'enabled W':>12} {'masked W':>12} {'scattered W':>12} "
+          f"{'masked':>8} {'scattered':>9}")
+    for name in GROUPS[:-1]:
+        row(f"group {name}", [report["groups"][name][0] for report in reports])
+    for name in sorted(enabled["units"], key=enabled["units"].get, reverse=True):
+        row(f"unit {name}", each("units", name))
+    engines = [sum(report["engines"].values()) for report in reports]
+    row(f"FIR engines ({len(enabled['engines'])})", engines)
+    if "u_fir" in enabled["units"]:
+        row("FIR array less its engines",
+            [report["units"]["u_fir"] - total for report, total in zip(reports, engines)])
+    for name in sorted(enabled["engines"]):
+        row(f"  {name}", each("engines", name))
+    row(f"RAM macros ({len(enabled['macros'])})",
+        [sum(report["macros"].values()) for report in reports])
+
+    # Registers and clock gates
+    masked = reports[1]
+    print(f"\n{'enabled W':>12} {'masked W':>12} {'scattered W':>12} {'masked':>8} "
+          f"{'scattered':>9}  register or clock gate")
     by_masked = sorted(masked["registers"], key=masked["registers"].get, reverse=True)
     for name in by_masked[:REGISTER_ROWS]:
-        on, off = enabled["registers"][name], masked["registers"][name]
-        ratio = f"{100.0 * off / on:6.1f} %" if on > 0 else "       -"
-        print(f"{on:12.4e} {off:12.4e} {ratio}  {name}")
+        on, off, scattered = each("registers", name)
+        print(f"{on:12.4e} {off:12.4e} {scattered:12.4e} {ratio(on, off)} "
+              f"{ratio(on, scattered)}  {name}")
     for kind in ("flops", "gates"):
         names = [name for name in enabled["registers"] if name.startswith(kind + ":")]
-        row(f"all {kind} ({len(names)} rows)", sum(enabled["registers"][name] for name in names),
-            sum(masked["registers"][name] for name in names))
+        row(f"all {kind} ({len(names)} rows)",
+            [sum(report["registers"][name] for name in names) for report in reports])
 
-    total_on = enabled["groups"]["Total"][0]
-    total_off = masked["groups"]["Total"][0]
-    print(f"\ndynamic power, all channels enabled: {total_on:.6g} W")
-    print(f"dynamic power, 3 in 4 channels masked: {total_off:.6g} W")
-    print(f"leakage: {enabled['groups']['Total'][1]:.6g} W and "
-          f"{masked['groups']['Total'][1]:.6g} W")
-    print(f"POWER_RATIO {100.0 * total_off / total_on:.1f} %")
+    # Totals
+    totals = [report["groups"]["Total"][0] for report in reports]
+    leakage = [report["groups"]["Total"][1] for report in reports]
+    print(f"\ndynamic power, all channels enabled: {totals[0]:.6g} W")
+    print(f"dynamic power, first quarter of the channels enabled (masked): {totals[1]:.6g} W")
+    print(f"dynamic power, one channel in four enabled (scattered): {totals[2]:.6g} W")
+    print(f"leakage: {leakage[0]:.6g} W, {leakage[1]:.6g} W and {leakage[2]:.6g} W")
+    print(f"POWER_RATIO {100.0 * totals[1] / totals[0]:.1f} % "
+          f"(masked / enabled, target below {TARGET_PERCENT:.0f} %)")
+    print(f"SCATTERED_RATIO {100.0 * totals[2] / totals[0]:.1f} % "
+          f"(scattered / enabled, for information, not the target)")
     return 0
 
 

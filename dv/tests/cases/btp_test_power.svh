@@ -2,12 +2,14 @@
 // btp_test_power.svh : activity run for the masked-power ratio
 // =============================================================================
 
-// With +power_masked, three channels in four are masked (48 of 64 in the
-// large build). Input, accepts and APB traffic are the same in both runs, so
-// the two activity files differ only by the mask. With +record=FILE the port
-// trace marks the window for the replay on the netlist.
+// +power_mask=NAME selects the mask of the run: enabled (the default, no
+// channel masked), masked (every channel from NUM_CHANNELS / 4 up) or
+// scattered (all but every fourth channel). Input, accepts and APB traffic are
+// the same in every run, so the activity files differ only by the mask. With
+// +record=FILE the port trace marks the window for the replay on the netlist.
 localparam int unsigned POWER_WINDOW_XINGS = 220;
 localparam int unsigned POWER_ENABLED      = NUM_CHANNELS / 4;
+localparam int unsigned POWER_GROUP        = 4;
 localparam int unsigned POWER_ACCEPT_GAP   = 60;
 localparam int unsigned POWER_SWAP_XING    = 110;
 localparam int unsigned POWER_READS        = 4;
@@ -34,6 +36,7 @@ endfunction
 
 task automatic test_power();
   bit [NUM_CHANNELS-1:0] masked;
+  string                 pattern;
   string                 vcd_file;
   bit                    dumping;
   int                    taps_a[TAPS];
@@ -50,10 +53,19 @@ task automatic test_power();
     set_taps(0, c, taps_a);
     set_taps(1, c, taps_b);
   end
+  // Channel mask
   masked = '0;
-  if ($test$plusargs("power_masked")) begin
-    for (int c = POWER_ENABLED; c < NUM_CHANNELS; c++) masked[c] = 1'b1;
-  end
+  if (!$value$plusargs("power_mask=%s", pattern)) pattern = "enabled";
+  case (pattern)
+    "enabled": ;
+    "masked": begin
+      for (int c = POWER_ENABLED; c < NUM_CHANNELS; c++) masked[c] = 1'b1;
+    end
+    "scattered": begin
+      for (int c = 0; c < NUM_CHANNELS; c++) masked[c] = (c % POWER_GROUP) != 0;
+    end
+    default: tb_error($sformatf("unknown +power_mask=%s", pattern));
+  endcase
   set_mask(masked);
   set_readout(LOOKBACK_MAX / 2, NSAMPLES_MAX);
   power_accept_plan(accepts);
@@ -116,8 +128,8 @@ task automatic test_power();
   recorder.set_window(1'b0);
 
   raw_drain();
-  $display("POWER window %0d crossings, %0d accepts, %0d masked channels", POWER_WINDOW_XINGS,
-           accepts.size(), $countones(masked));
+  $display("POWER window %0d crossings, %0d accepts, mask %s, %0d masked channels (%h)",
+           POWER_WINDOW_XINGS, accepts.size(), pattern, $countones(masked), masked);
   expect_true(model.raw.events_accepted == accepts.size(), "accepts lost");
   expect_true(evmon.events_received == accepts.size(), "events not delivered whole");
   expect_true(model.frames_checked > POWER_WINDOW_XINGS, "frames were compared");

@@ -71,7 +71,7 @@ Icarus Verilog.
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
-| `make power` | The power test recorded at the ports on the RTL with the macro models, masked and enabled, replayed on the synthesized netlist in Icarus with every output compared, then OpenSTA dynamic power from the replay's activity (`NETLIST_BUILD=large` or `small`) |
+| `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12) |
 
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
@@ -125,7 +125,7 @@ The figures below were measured with the make target named in each row.
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
-| Dynamic power with 48 of 64 channels masked | below 40 % of all enabled | 41.1 % (15.11 mW masked, 36.74 mW enabled), on the synthesized large netlist of the tree before the clock-gating changes listed in the known issues, without clock tree or wire parasitics. Both replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,203 flop outputs and 99.7 % of all cell outputs annotated. Largest masked parts: raw history 2.57 mW, spy history 2.60, peak 2.41, ingress 2.34, FIR 1.92, readout 1.85, framer 1.05 | `make power` |
+| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 41.1 % (15.11 mW masked, 36.74 mW enabled), on the synthesized large netlist of the tree before the clock-gating changes listed in the known issues, without clock tree or wire parasitics. Both replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,203 flop outputs and 99.7 % of all cell outputs annotated. Largest masked parts: raw history 2.57 mW, spy history 2.60, peak 2.41, ingress 2.34, FIR 1.92, readout 1.85, framer 1.05. `make power` now also runs the scattered mask (channels 0, 4, 8 and so on enabled) for information. It has not been measured on the large netlist | `make power` |
 
 ## Layout
 
