@@ -304,6 +304,7 @@ netlist-x: $(NETLIST_X)
 	vvp -n $(NETLIST_X_DIR)/sim.vvp > $(NETLIST_X_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_X_DIR)/sim.log; exit 1)
 	@grep -E "^(PASS|FAIL|ERROR)" $(NETLIST_X_DIR)/sim.log
 	@grep -q "^PASS netlist_x" $(NETLIST_X_DIR)/sim.log
+	$(PYTHON) syn/btp_macro_edges.py --log $(NETLIST_X_DIR)/sim.log --netlist $(NETLIST_X)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of a synthesized build
@@ -371,7 +372,8 @@ $(REPLAY_SEQ):
 	mv $@.part $@
 
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
-                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py
+                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py \
+                    syn/btp_macro_edges.py
 	@mkdir -p $(POWER_DIR)/$*
 	$(POWER_RTL) +test=power +power_mask=$* +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -387,6 +389,7 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 	  > $(POWER_DIR)/$*_replay.log 2>&1 || (tail -n 20 $(POWER_DIR)/$*_replay.log; exit 1)
 	grep -E "^(PASS|FAIL) replay" $(POWER_DIR)/$*_replay.log
 	grep -q "^PASS replay" $(POWER_DIR)/$*_replay.log
+	$(PYTHON) syn/btp_macro_edges.py --log $(POWER_DIR)/$*_replay.log --netlist $(NETLIST)
 	mv $@.part $@
 
 power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)

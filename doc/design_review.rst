@@ -187,7 +187,8 @@ the specification. It found the cases of the following table.
      - Each macro has its own clock gate, enabled by the access and the row
        select.
      - ``make test-asap7``, whose macro models flag a clock edge without
-       ``ce_in``
+       ``ce_in``. While ``ce_in`` is the row select of a wrapper with one
+       row, that flag cannot be raised (known issues)
    * - 18
      - A STOP written in the cycles after a test pulse, before the run played,
        found no run in progress, so the whole run played.

@@ -567,18 +567,21 @@ low is taken as left by a cut transfer until its acknowledge, and a transfer
 to that memory counts its bound from the second cycle after the last cycle of
 that request when this is later than its first access cycle.
 
-Faults that the proofs catch
+Faults that the checks catch
 ----------------------------
 
-Each bounded-response property was shown able to fail. The faults in the
-following table are deliberate test bugs, applied by hand to a copy of the RTL
-and never to the product, with the result of the proof task on that copy.
+Each bounded-response property and the macro clock check (section Macro
+clocks) was shown able to fail. The faults in the following table are
+deliberate test bugs, applied by hand to a copy of the RTL or of the macro
+model and never to the product, with the result of the proof task or run on
+that copy. The two that pass show that the macro clock check cannot fail on
+the current RTL, which is in the known-issues list.
 
-.. list-table:: Deliberate test bugs for the bounded-response proofs
+.. list-table:: Deliberate test bugs
    :header-rows: 1
    :widths: 18 52 30
 
-   * - Task
+   * - Task or run
      - Fault
      - Result
    * - ``control response``
@@ -602,6 +605,28 @@ and never to the product, with the result of the proof task on that copy.
    * - ``readout supply``
      - ``btp_readout``: the drain reads only in phase 3
      - ``a_slot_supply`` fails
+   * - ``make test-asap7``, small build, ``smoke`` and ``numpy``
+     - ``btp_sram_sp``: the clock gate of the macro in row 0, column 0 also
+       opens in every cycle without a write
+     - Both pass. The column-0 macros take 989 edges in ``smoke`` instead of 0
+       to 164, every one with ``ce_in`` high
+   * - ``make test-asap7``, large build, ``numpy``
+     - The same ``btp_sram_sp`` fault
+     - Passes. The column-0 history macros take 58,772 edges instead of 1,721
+       and 2,336, every one with ``ce_in`` high
+   * - ``make test-asap7``, small build, all four tests
+     - The same fault, on a copy of ``btp_sram_sp`` whose ``ce_in`` is the
+       chip enable and the row select
+     - All four fail, stopped by Verilator at 1,000 reports of a macro clocked
+       without ``ce_in``. The copy with that ``ce_in`` and without the fault
+       passes all four
+   * - ``make netlist-x NETLIST_X_BUILD=small``
+     - Macro model: the first clock edge of every macro is counted as one
+       without ``ce_in``
+     - Fails, 21 edges without ``ce_in`` counted
+   * - ``make netlist-x NETLIST_X_BUILD=small``
+     - Macro model: no count line at the end of the run
+     - Fails, 0 of 33 macros counted
 
 ``control test_memory`` passes since a run starts no earlier than three
 cycles after its test pulse. Before that change it failed on the RTL, with a
@@ -735,3 +760,22 @@ cuts the lane data registers for that reason.
      - ``btp_readout_checker``
      - With no event held and no slot ready, every data clock gate of the drain
        and the packer is closed
+
+Macro clocks
+------------
+
+The Liberty model of a RAM macro charges power on every clock edge, so a macro
+must be clocked only when its ``ce_in`` is high. Every macro model counts its
+clock edges and the edges without ``ce_in``, reports each such edge with
+``$error`` and prints both counts at the end of the run. Verilator counts
+``$error`` with the assertion failures, so any such edge fails a test of
+``make test-asap7``. Icarus only prints ``$error``, so ``make netlist-x`` and
+every power replay read the counts from the log and fail unless it holds one
+count line for every macro of the netlist, no edge came without ``ce_in`` and
+no such error was printed.
+
+The wrapper drives ``ce_in`` with the row select alone, and every wrapper of
+both builds has one row of macros. On the current RTL ``ce_in`` is therefore
+high at every clock edge and the check cannot fail. It sees a clock gate
+opened without an access only when ``ce_in`` is driven by the chip enable as
+well, as the test bugs of section Faults that the checks catch show.

@@ -40,11 +40,22 @@ module btp_macro_model #(
   end
 
   // The Liberty charges power on every clock edge, so the wrapper must gate the
-  // clock of a tile that is not accessed.
+  // clock of a tile that is not accessed. Icarus only prints $error, so every
+  // model also prints its counts at the end, and the netlist runs fail when a
+  // count is missing or an edge came without ce_in.
+  int edges = 0;
+  int edges_without_ce = 0;
+
   always @(posedge clk) begin
+    edges = edges + 1;
     if (ce_in !== 1'b1) begin
+      edges_without_ce = edges_without_ce + 1;
       $error("%m clocked without ce_in");
     end
+  end
+
+  final begin
+    $display("MACRO_EDGES %0d %0d %m", edges, edges_without_ce);
   end
 
 `ifdef __ICARUS__

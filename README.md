@@ -69,9 +69,9 @@ Icarus Verilog.
 | `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
-| `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
+| `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset and that no macro is clocked without `ce_in` |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
-| `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12) |
+| `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared and no macro clocked without `ce_in`, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12) |
 
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
@@ -121,7 +121,7 @@ The figures below were measured with the make target named in each row.
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 576,668 cells and 43 fakeram macros (control 297,266 with its 64 configuration tiles, FIR 136,122, ingress 53,598 with 12 macros, history 23,830 with 17, readout 25,403 with 6, peak 24,363 with 8, framer 15,922) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, latency 33 cycles, with one clock gate per macro and the LUT on `fakeram7_2048x39` macros. Large `numpy` checked 40,512 energies and large `playback` 103,488, small `numpy` 6,784 and small `playback` 14,592 | `make test-asap7` |
-| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds on the netlists of the current RTL, 319 cycles checked, no macro clocked without `ce_in` | `make netlist-x` |
+| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | passes in both builds on the netlists of the current RTL, 319 cycles checked. The count of macro clock edges, which fails the run on an edge without `ce_in` or a missing count, was added since and has run on the small netlist only: 33 of 33 macros counted, 21 edges (one each, from the unknown state before reset), none without `ce_in`. On the current RTL that count cannot fail (see known issues) | `make netlist-x` |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before playback, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +563.6 ps at the slow corner, hold +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history path as in the large build), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 187,739 cells and 33 fakeram macros (control 78,405, FIR 35,716, readout 28,062 with 6 macros, ingress 16,529 with 12, history 15,152 with 13, peak 7,768 with 2, framer 5,943), on the tree before the last power-gating changes | `make synth BTP_BUILD=small` |
@@ -171,6 +171,6 @@ following table.
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
-| Macro clock without `ce_in` only printed | The macro models print an error for a clock edge without `ce_in`, and neither `make netlist-x` nor the power replay fails on such a report. With one clock gate per macro, `make netlist-x` on the current netlists prints none. |
+| Macro clock check cannot fail on the current RTL | The RAM wrapper drives the `ce_in` of each macro with its row select, and every wrapper of both builds has one row of macros, so `ce_in` is high at every clock edge (the small netlist ties it high). The count of clock edges without `ce_in` in `make test-asap7`, `make netlist-x` and the power replay therefore cannot fail. A deliberate test bug that opens the clock gate of one macro per wrapper in every cycle without a write, applied to a copy of `btp_sram_sp`, passed `smoke` and `numpy` of the small build and `numpy` of the large build. With `ce_in` driven by the chip enable and the row select in the copy, the same bug fails all four `make test-asap7` tests of the small build, and the copy without it passes them (test plan, section Faults that the checks catch). That change has not been made to the RTL, and it has not been synthesized or run on a netlist. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. The reference model, the bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time`, and `make formal` (`control apb_restart`, `response_cut` and `test_memory_restart`) apply this rule, and the `apb_cut` test reaches it for each memory. The formal tasks assume that the LUT and the histories acknowledge within 15 and 14 cycles. |
 | LUT backdoor copy misses a write cut by `presetn` | The testbench loads single LUT entries by writing whole words from its own copy of the banks, which takes every APB write to the LUT window that completes. A write whose transfer `presetn` cuts still reaches the RAM but not the copy, so a later backdoor load of an entry in that word would put back the old values of the other three entries. No test loads the LUT through the backdoor after such a write. |
