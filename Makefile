@@ -298,7 +298,7 @@ netlist-x: $(NETLIST_X)
 	@mkdir -p $(NETLIST_X_DIR)
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || (echo "ASAP7 cell models not found"; exit 1)
 	iverilog -g2012 -s btp_netlist_x_tb $(if $(filter small,$(NETLIST_X_BUILD)),-DBTP_SMALL) \
-	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
+	  -I syn/netlist -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
 	  syn/netlist/btp_netlist_x_tb.sv > $(NETLIST_X_DIR)/compile.log 2>&1 \
 	  || (tail -n 20 $(NETLIST_X_DIR)/compile.log; exit 1)
 	vvp -n $(NETLIST_X_DIR)/sim.vvp > $(NETLIST_X_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_X_DIR)/sim.log; exit 1)
@@ -372,8 +372,8 @@ $(REPLAY_SEQ):
 	mv $@.part $@
 
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
-                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py \
-                    syn/btp_macro_edges.py
+                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/netlist/btp_netlist_ports.svh \
+                    syn/btp_replay.py syn/btp_cells.py syn/btp_macro_edges.py
 	@mkdir -p $(POWER_DIR)/$*
 	$(POWER_RTL) +test=power +power_mask=$* +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -382,7 +382,7 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 	grep -q "^TEST PASSED power" $(POWER_DIR)/$*_rtl.log
 	$(PYTHON) syn/btp_replay.py --record $(POWER_DIR)/$*.rec --netlist $(NETLIST) --out $(POWER_DIR)/$*
 	iverilog -g2012 -s btp_power_replay_tb $(if $(filter small,$(NETLIST_BUILD)),-DBTP_SMALL) \
-	  -I $(POWER_DIR)/$* -o $(POWER_DIR)/$*/sim.vvp $(REPLAY_CELLS) $(ICARUS_MACROS) $(NETLIST) \
+	  -I $(POWER_DIR)/$* -I syn/netlist -o $(POWER_DIR)/$*/sim.vvp $(REPLAY_CELLS) $(ICARUS_MACROS) $(NETLIST) \
 	  syn/netlist/btp_power_replay_tb.sv > $(POWER_DIR)/$*/compile.log 2>&1 \
 	  || (tail -n 20 $(POWER_DIR)/$*/compile.log; exit 1)
 	vvp -n $(POWER_DIR)/$*/sim.vvp +stimulus=$(POWER_DIR)/$*/stimulus.txt +vcd=$@.part \
