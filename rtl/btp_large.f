@@ -22,6 +22,7 @@ rtl/ingress/btp_test_memory.sv
 rtl/ingress/btp_ingress.sv
 rtl/fir/btp_fir_window.sv
 rtl/fir/btp_fir_engine.sv
+rtl/fir/btp_fir_feed.sv
 rtl/fir/btp_fir_array.sv
 rtl/peak/btp_peak_energy.sv
 rtl/history/btp_raw_history.sv

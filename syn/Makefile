@@ -64,11 +64,13 @@ power:
 # Layout
 # -----------------------------------------------------------------------------
 # The block is laid out unit by unit from the same config.mk and SDC as
-# synthesis. PNR_UNIT selects the units of one call. The ingress of the large
-# build is past what one run can route here, so the small build's is laid out.
-# Control is laid out by its parts. The README lists what PNR_UNITS leaves
-# out and why.
-PNR_UNITS ?= framer history readout fir_engine xing_timer status_regs ctrl_windows ingress
+# synthesis. PNR_UNIT selects the units of one call. A replicated module is
+# laid out once, so the FIR array is its feed and one engine. The ingress of
+# the large build is past what one run can route here, so the small build's is
+# laid out. Control is laid out by its parts. The README lists what PNR_UNITS
+# leaves out and why.
+PNR_UNITS ?= framer history readout peak fir_feed fir_engine xing_timer status_regs \
+             ctrl_windows ingress
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
@@ -81,6 +83,26 @@ pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
 pnr: $(addprefix pnr-,$(PNR_UNIT))
 	python3 btp_pnr_report.py --work $(PNR_WORK) \
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
+
+# Generic-cell count of each unit in Yosys alone, before any layout. Clock
+# gates and macros are kept as cells from their Liberty files.
+SIZE_LIBS = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib $(MACRO_LIBS)
+
+.PHONY: pnr-size
+
+pnr-size: $(addprefix pnr-size-,$(PNR_UNIT))
+	@for unit in $(PNR_UNIT); do \
+	  printf '%-14s %-6s %s\n' $$unit $(call pnr_build,$$unit) \
+	    "$$(grep -m1 -E '^ +[0-9]+ +cells$$' $(PNR_WORK)/$$unit/size.rpt)"; \
+	done
+
+pnr-size-%:
+	@mkdir -p $(PNR_WORK)/$*
+	cd .. && TMPDIR=/tmp yosys -q -l $(PNR_WORK)/$*/size.log \
+	  -p 'read_liberty -lib $(SIZE_LIBS)' \
+	  -p 'read_slang -D BTP_ASAP7 -f rtl/btp_$(call pnr_build,$*).f $(addprefix syn/,$(wildcard pnr/btp_pnr_$*.sv)) --top $(call pnr_top,$*)' \
+	  -p 'synth -top $(call pnr_top,$*) -flatten' \
+	  -p 'tee -q -o $(PNR_WORK)/$*/size.rpt stat'
 
 pnr-%: pnr-flow-%
 	$(MAKE) pnr-check-$*

@@ -19,7 +19,7 @@ served: read_slang --dir-prefix ../src/ -D BTP_FORMAL_SERVED -f ../src/rtl/btp_s
 isolation: read_slang --dir-prefix ../src/ -D BTP_FORMAL_ISOLATION -f ../src/rtl/btp_small.f ../src/btp_fir_formal.sv --top btp_fir_formal
 prep -top btp_fir_formal
 flatten
-cutpoint w:dut.window_sample w:dut.window_sat
+cutpoint w:dut.u_feed.window_sample w:dut.u_feed.window_sat
 opt_clean
 
 [files]

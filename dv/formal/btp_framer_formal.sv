@@ -284,7 +284,7 @@ module btp_framer_formal
         timer_consistent = 1'b0;
       end
     end
-    if (!u_timer.locked_q && u_fir.run_q) begin
+    if (!u_timer.locked_q && u_fir.u_feed.run_q) begin
       timer_consistent = 1'b0;
     end
   end
