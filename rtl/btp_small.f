@@ -20,6 +20,8 @@ rtl/lib/btp_tmr_reg.sv
 rtl/lib/btp_mem_reply.sv
 rtl/ingress/btp_playback.sv
 rtl/ingress/btp_test_memory.sv
+rtl/ingress/btp_ingress_front.sv
+rtl/ingress/btp_ingress_lane.sv
 rtl/ingress/btp_ingress.sv
 rtl/fir/btp_fir_window.sv
 rtl/fir/btp_fir_engine.sv

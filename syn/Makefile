@@ -65,16 +65,14 @@ power:
 # -----------------------------------------------------------------------------
 # The block is laid out unit by unit from the same config.mk and SDC as
 # synthesis. PNR_UNIT selects the units of one call. A replicated module is
-# laid out once, so the FIR array is its feed and one engine. The ingress of
-# the large build is past what one run can route here, so the small build's is
-# laid out. Control is laid out by its parts. The README lists what PNR_UNITS
-# leaves out and why.
-PNR_UNITS ?= framer history readout peak fir_feed fir_engine xing_timer status_regs \
-             ctrl_windows ingress
+# laid out once, so the FIR array is its feed and one engine, and the ingress
+# is its front and one channel-position lane. Control is laid out by its
+# parts. The README lists what PNR_UNITS leaves out and why.
+PNR_UNITS ?= framer history readout peak fir_feed fir_engine ingress_front ingress_lane \
+             xing_timer status_regs ctrl_windows
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
-PNR_BUILD_ingress ?= small
 
 pnr_build = $(or $(PNR_BUILD_$(1)),$(BTP_BUILD))
 pnr_dir   = $(PNR_WORK)/$(1)/results/asap7/btp_$(call pnr_build,$(1))_$(1)/base
