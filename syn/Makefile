@@ -67,9 +67,10 @@ power:
 # synthesis. PNR_UNIT selects the units of one call. A replicated module is
 # laid out once, so the FIR array is its feed and one engine, and the ingress
 # is its front and one channel-position lane. Control is laid out by its
-# parts. The README lists what PNR_UNITS leaves out and why.
+# parts, one configuration tile for the 64, and the memory ports inside the
+# memory windows.
 PNR_UNITS ?= framer history readout peak fir_feed fir_engine ingress_front ingress_lane \
-             xing_timer status_regs ctrl_windows
+             ctrl_apb ctrl_regs ctrl_tile status_regs ctrl_windows xing_timer
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
@@ -83,7 +84,8 @@ pnr: $(addprefix pnr-,$(PNR_UNIT))
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
 
 # Generic-cell count of each unit in Yosys alone, before any layout. Clock
-# gates and macros are kept as cells from their Liberty files.
+# gates and macros are kept as cells from their Liberty files, and the TMR
+# copies keep their own hierarchy, so that they are not merged.
 SIZE_LIBS = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib $(MACRO_LIBS)
 
 .PHONY: pnr-size
@@ -91,16 +93,16 @@ SIZE_LIBS = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib $(MACRO_LIBS)
 pnr-size: $(addprefix pnr-size-,$(PNR_UNIT))
 	@for unit in $(PNR_UNIT); do \
 	  printf '%-14s %-6s %s\n' $$unit $(call pnr_build,$$unit) \
-	    "$$(grep -m1 -E '^ +[0-9]+ +cells$$' $(PNR_WORK)/$$unit/size.rpt)"; \
+	    "$$(grep -E '^ +[0-9]+ +cells$$' $(PNR_WORK)/$$unit/size.rpt | tail -n 1)"; \
 	done
 
 pnr-size-%:
 	@mkdir -p $(PNR_WORK)/$*
 	cd .. && TMPDIR=/tmp yosys -q -l $(PNR_WORK)/$*/size.log \
 	  -p 'read_liberty -lib $(SIZE_LIBS)' \
-	  -p 'read_slang -D BTP_ASAP7 -f rtl/btp_$(call pnr_build,$*).f $(addprefix syn/,$(wildcard pnr/btp_pnr_$*.sv)) --top $(call pnr_top,$*)' \
+	  -p 'read_slang --keep-hierarchy -D BTP_ASAP7 -f rtl/btp_$(call pnr_build,$*).f $(addprefix syn/,$(wildcard pnr/btp_pnr_$*.sv)) --top $(call pnr_top,$*)' \
 	  -p 'synth -top $(call pnr_top,$*) -flatten' \
-	  -p 'tee -q -o $(PNR_WORK)/$*/size.rpt stat'
+	  -p 'tee -q -o $(PNR_WORK)/$*/size.rpt stat -top $(call pnr_top,$*)'
 
 pnr-%: pnr-flow-%
 	$(MAKE) pnr-check-$*

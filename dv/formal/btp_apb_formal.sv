@@ -424,7 +424,7 @@ module btp_apb_formal
       .channel_read         (),
       .coef_read            (),
       .read_index           (),
-      .tile_rdata           ('0),
+      .tile_data            ('0),
       .mask                 ('0),
       .lane_mode            ('0),
       .lane_const           ('0),

@@ -89,7 +89,6 @@ module btp_control
   logic                                    coef_read;
   logic [     INDEX_W-1:0]                 read_index;
   logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] tile_data;
-  logic [  APB_DATA_W-1:0]                 tile_rdata;
   logic                                    scrub;
   logic [NUM_CHANNELS-1:0]                 channel_mismatch;
 
@@ -193,7 +192,7 @@ module btp_control
       .channel_read         (channel_read),
       .coef_read            (coef_read),
       .read_index           (read_index),
-      .tile_rdata           (tile_rdata),
+      .tile_data            (tile_data),
       .mask                 (cfg.mask),
       .lane_mode            (cfg.lane_mode),
       .lane_const           (cfg.lane_const),
@@ -323,14 +322,6 @@ module btp_control
 
     for (genvar coef_bank = 0; coef_bank < BANKS; coef_bank++) begin : g_bank
       assign cfg.coef[coef_bank][channel] = coef[coef_bank];
-    end
-  end
-
-  // Every word but the addressed tile's is zero
-  always_comb begin
-    tile_rdata = '0;
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-      tile_rdata = tile_rdata | tile_data[channel];
     end
   end
 

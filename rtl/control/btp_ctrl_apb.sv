@@ -95,13 +95,13 @@ module btp_ctrl_apb
     output logic                   write_loop,
 
     // Channel tiles: writes in the access cycle, reads in the setup cycle
-    output logic                  channel_write,
-    output logic                  coef_write,
-    output logic [   INDEX_W-1:0] write_index,
-    output logic                  channel_read,
-    output logic                  coef_read,
-    output logic [   INDEX_W-1:0] read_index,
-    input  logic [APB_DATA_W-1:0] tile_rdata,
+    output logic                                    channel_write,
+    output logic                                    coef_write,
+    output logic [     INDEX_W-1:0]                 write_index,
+    output logic                                    channel_read,
+    output logic                                    coef_read,
+    output logic [     INDEX_W-1:0]                 read_index,
+    input  logic [NUM_CHANNELS-1:0][APB_DATA_W-1:0] tile_data,
 
     // Voted global configuration
     input logic [NUM_CHANNELS-1:0]                   mask,
@@ -375,9 +375,19 @@ module btp_ctrl_apb
   end
 
   // Channel and coefficient registers, from the word of the addressed tile
+  logic [APB_DATA_W-1:0] tile_rdata;
+
   assign channel_read = setup && !pwrite && (target == TARGET_CHANNEL);
   assign coef_read    = setup && !pwrite && (target == TARGET_COEF);
   assign read_index   = index;
+
+  // Every word but the addressed tile's is zero
+  always_comb begin
+    tile_rdata = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      tile_rdata = tile_rdata | tile_data[channel];
+    end
+  end
 
   always_comb begin
     case (target)
