@@ -17,7 +17,7 @@ only. The units are listed in the following table.
    Unit                   Function
    =====================  =============================================================
    ``btp_ingress``        Input register, pedestal, saturation flags, phase select,
-                          delay line, masking
+                          delay line, masking, playback
    ``btp_fir_array``      Sample windows, time-multiplexed FIR engines, coefficient bank
    ``btp_peak_energy``    Peak buffer, peak decision, clip, scale, calibration LUT,
                           saturation override, warm-up
@@ -27,6 +27,34 @@ only. The units are listed in the following table.
    ``btp_history``        Raw and spy histories
    ``btp_readout``        Accepts, derandomizer, raw slots
    =====================  =============================================================
+
+Three units are split into parts that can be laid out one at a time, and the
+unit itself holds only the parts and the wiring between them. The parts are
+listed in the following table.
+
+.. table:: Unit parts
+
+   =================  ==================================  =======================  ===============================================
+   Unit               Part                                Module                   Content
+   =================  ==================================  =======================  ===============================================
+   ``btp_ingress``    ``u_front``                         ``btp_ingress_front``    Port side, playback, test memory, beat decode,
+                                                                                   control pipeline, delay-line pointer
+   \                  ``g_lane[p].u_lane``, 8             ``btp_ingress_lane``     Input slice, operand select, pedestal, flags,
+                                                                                   delay line and output stage of position ``p``
+   ``btp_fir_array``  ``u_feed``                          ``btp_fir_feed``         Channel enables, sample windows, schedule, job
+                                                                                   selection, result tags
+   \                  ``g_engine[e].u_engine``, 12 (3)    ``btp_fir_engine``       One engine
+   ``btp_control``    ``u_apb``                           ``btp_ctrl_apb``         APB slave, OR of the tile read words
+   \                  ``u_windows``                       ``btp_ctrl_windows``     Memory windows, four ``btp_ctrl_mem_port``
+   \                  ``u_regs``                          ``btp_ctrl_regs``        Global configuration registers, scrub
+   \                  ``g_tile[c].u_tile``, 64 (16)       ``btp_ctrl_tile``        Configuration of channel ``c``
+   \                  ``u_status``                        ``btp_status_regs``      Overflow flag and count, bank-swap request
+   \                  ``u_timer``                         ``btp_xing_timer``       Crossing timer, command decode, frame queue
+   =================  ==================================  =======================  ===============================================
+
+The only logic left in ``btp_control`` itself adds a refused test-memory access
+to the registered APB response of the slave (section Memory windows and
+responses).
 
 The leaf wrappers hold everything that depends on the technology. They are
 listed in the following table.
@@ -345,7 +373,7 @@ Each tile decodes its own channel from the register index.
 The taps of one bank share one register, so a tap write merges the written
 tap into the voted set of that bank inside the tile. Each tile returns one
 32-bit read word, which is zero unless the tile is addressed by a register
-read, and control ORs the words of all tiles into the read data of the slave.
+read, and the slave ORs the words of all tiles into its read data.
 This path runs from ``paddr`` in the setup cycle to the read-data register
 and is about as deep as a 64-way multiplexer: a 6-bit compare, a 16-way tap
 select and a 64-input OR. It cannot take a register stage, because a register

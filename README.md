@@ -69,6 +69,7 @@ Icarus Verilog.
 | `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
+| `make -C syn pnr-size` | The generic-cell count of each layout unit in Yosys alone, without the OpenROAD flow |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
 | `make power` | The power test recorded at the ports on the RTL with the macro models, masked and enabled, replayed on the synthesized netlist in Icarus with every output compared, then OpenSTA dynamic power from the replay's activity (`NETLIST_BUILD=large` or `small`) |
@@ -131,46 +132,58 @@ The figures below were measured with the make target named in each row.
 
 The large build is about 580,000 cells, so the stock OpenROAD flow lays out the
 block unit by unit, from one `syn/config.mk` and one `syn/constraint.sdc` at
-440 MHz. A unit with interface ports gets a wrapper with flat ports in
-`syn/pnr/`. Port delays are taken from the clock at one register of the unit,
-because the flops on the other side of the ports sit on the same clock tree.
-`make pnr` runs the units of `PNR_UNITS` one after the other (`make -j` runs
-several, each flow serial). The units that completed a layout are given in the
-following table, with slack in ps at the slow (WC) and fast (BC) corners.
+440 MHz. A replicated module is laid out once: one FIR engine for the twelve,
+one ingress lane for the eight channel positions of a beat and one
+configuration tile for the 64 channels. The FIR array, the ingress and control
+are laid out by their parts, and their parents and `btp_top` hold wiring only,
+apart from the gates in `btp_control` that add a refused test-memory access to
+the APB response (one gate per PRDATA bit and three for the handshake). A unit
+with interface ports gets a wrapper with flat ports in `syn/pnr/`. Port delays
+are taken from the clock at one register of the unit, because the flops on the
+other side of the ports sit on the same clock tree. `make pnr` runs the units
+of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
+The default list covers the whole large build, and `make -C syn pnr-size` gives
+the generic-cell count of each unit from Yosys alone, without the flow. The
+units that completed a layout are given in the following table, with slack in
+ps at the slow (WC) and fast (BC) corners.
 
 | Unit laid out | Build | Cells | Macros | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `btp_fir_engine`, one of the twelve engines | large | 8,489 | 0 | 0 | 0 | +1041.3 / +1666.2 | +20.8 / +19.1 | `make pnr PNR_UNIT=fir_engine` |
 | `btp_xing_timer`, the crossing timer of control | large | 1,461 | 0 | 0 | 0 | +630.4 / +998.6 | +47.9 / +33.9 | `make pnr PNR_UNIT=xing_timer` |
 
-The other units did not complete a layout. Their best figures are given in the
-following table.
+The other units of `PNR_UNITS` did not complete a layout. Their sizes and best
+figures are given in the following table. Generic cells are the count of
+`make -C syn pnr-size` on the current RTL, with clock gates and macros counted
+as one cell each. The other cell counts come from the flow.
 
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
-| framer | large | 14,864 | Second attempt stopped in the second detailed-routing pass after 3 hours on a loaded machine. Global route estimated +937 ps of setup slack, and the first routing pass left 6,481 violations. That wrapper still tied the header's playback flag to zero, which is now a port. |
-| history | large | 24,140, 17 macros | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates. |
-| readout | large | 28,205, 6 macros | Clock-tree synthesis closed hold with 1,351 buffers, global route gave +240.8 ps of setup slack. Stopped at the start of detailed routing. |
-| peak | large | 24,279, 8 macros | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. The lookup now sits on 8 `fakeram7_2048x39` macros (the unit synthesized alone gives 24,272 cells and +894.7 ps of setup slack before placement). Not laid out since. |
-| ingress | small | | The first attempt failed on an out-of-date wrapper, since fixed. The second was stopped in synthesis for lack of memory. |
-| `btp_status_regs`, `btp_ctrl_windows` | large | 1,024 (windows) | Not started for lack of time. |
-| `btp_ctrl_tile` | large | 3,445 generic cells (Yosys alone) | One of the 64 channel configuration tiles. Not laid out yet. |
-| `btp_ctrl_apb`, `btp_ctrl_regs` | large | | The APB slave no longer reads back the whole configuration, and `btp_ctrl_regs` keeps only the global registers. Not laid out yet. |
-| FIR array apart from the engines | large | about 34,000 | Not a module of its own. The small build's whole array (35,336 cells) would fit a run but was not started. |
+| framer | large | 14,864 (21,030 generic) | Second attempt stopped in the second detailed-routing pass after 3 hours on a loaded machine. Global route estimated +937 ps of setup slack, and the first routing pass left 6,481 violations. That wrapper still tied the header's playback flag to zero, which is now a port. |
+| history | large | 24,140, 17 macros (16,594 generic) | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates. |
+| readout | large | 28,205, 6 macros (20,825 generic) | Clock-tree synthesis closed hold with 1,351 buffers, global route gave +240.8 ps of setup slack. Stopped at the start of detailed routing. |
+| peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. The lookup now sits on 8 `fakeram7_2048x39` macros (the unit synthesized alone gives 24,272 cells and +894.7 ps of setup slack before placement). Not laid out since. |
+| `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
+| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 1,236 generic, 12 macros | Not laid out yet. Before the split the small build's whole ingress was tried twice: the first attempt failed on an out-of-date wrapper and the second was stopped in synthesis for lack of memory. |
+| `btp_ingress_lane`, one of the eight channel positions | large | 6,007 generic | Not laid out yet. |
+| `btp_ctrl_apb` | large | 3,490 generic | Not laid out yet. It now holds the OR of the 64 tile read words, so 2,048 of its 2,764 port bits are tile words. |
+| `btp_ctrl_regs` | large | 4,086 generic | Not laid out yet. The global registers only. |
+| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 3,445 generic | Not laid out yet. |
+| `btp_status_regs`, `btp_ctrl_windows` | large | 203 and 640 generic (1,024 for the windows in an earlier count) | Not started for lack of time. The windows unit holds the four `btp_ctrl_mem_port` instances. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
-| Layout incomplete, `make pnr` fails on its default list | Only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and ingress, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, but only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and the FIR feed, the ingress front and lane, the APB slave, the global registers, the configuration tile, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy data register clocked for zero words | The 240-bit any-nonzero OR of a spy word no longer feeds the data register's clock-gate enable, which now comes from registers (475.8 ps at the slow corner before placement, against 949.4 ps for the OR). The OR now feeds only the write and skip flops. The data register therefore also loads words that are zero, which adds clock power when many channels are masked or quiet. No test reads spy words written after an unfreeze, so a gate enable that misses the resume is caught only by the history checker in `raw_freeze`. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. The Verilator build of the current large netlist ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench fix that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). It has not been tried since, and the small netlist test was not run either. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
-| Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
+| Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs are meant to leave out the sample windows. The cutpoint of `dv/formal/btp_fir.sby` selects no wire after flattening, though, before and after the FIR feed became a module of its own, so the windows stay in the FIR proofs. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
 | Macro clock without `ce_in` only printed | The macro models print an error for a clock edge without `ce_in`, and neither `make netlist-x` nor the power replay fails on such a report. With one clock gate per macro, `make netlist-x` on the current netlists prints none. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. The reference model, the bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time`, and `make formal` (`control apb_restart`, `response_cut` and `test_memory_restart`) apply this rule, and the `apb_cut` test reaches it for each memory. The formal tasks assume that the LUT and the histories acknowledge within 15 and 14 cycles. |
 | LUT backdoor copy misses a write cut by `presetn` | The testbench loads single LUT entries by writing whole words from its own copy of the banks, which takes every APB write to the LUT window that completes. A write whose transfer `presetn` cuts still reaches the RAM but not the copy, so a later backdoor load of an entry in that word would put back the old values of the other three entries. No test loads the LUT through the backdoor after such a write. |
