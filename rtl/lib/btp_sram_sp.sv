@@ -67,18 +67,19 @@ module btp_sram_sp #(
     // says, so only the row accessed is clocked. Every macro has a gate of its
     // own that can be placed beside it. A gate shared by a row drove macros
     // spread over the die, and their clock then lagged the write-data flops
-    // far enough to break hold.
+    // far enough to break hold. ce_in follows the access as well, so that a
+    // gate opened without an access shows as an edge without ce_in.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
-      assign row_en = (row_sel == ROW_W'(row));
+      assign row_en = chip_en && (row_sel == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic macro_clk;
 
         btp_clock_gate u_gate (
             .clk      (clk),
-            .enable   (chip_en && row_en),
+            .enable   (row_en),
             .gated_clk(macro_clk)
         );
 
