@@ -186,9 +186,9 @@ the specification. It found the cases of the following table.
      - Serious
      - Each macro has its own clock gate, enabled by the access and the row
        select.
-     - ``make test-asap7``, whose macro models flag a clock edge without
-       ``ce_in``. While ``ce_in`` is the row select of a wrapper with one
-       row, that flag cannot be raised (known issues)
+     - ``make test-asap7``, ``make netlist-x`` and the power replay, whose
+       macro models count every clock edge without ``ce_in``. ``ce_in``
+       follows the access and the row select, as the gate enable does
    * - 18
      - A STOP written in the cycles after a test pulse, before the run played,
        found no run in progress, so the whole run played.

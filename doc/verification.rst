@@ -593,8 +593,7 @@ Each bounded-response property and the macro clock check (section Macro
 clocks) was shown able to fail. The faults in the following table are
 deliberate test bugs, applied by hand to a copy of the RTL or of the macro
 model and never to the product, with the result of the proof task or run on
-that copy. The two that pass show that the macro clock check cannot fail on
-the current RTL, which is in the known-issues list.
+that copy.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -624,21 +623,11 @@ the current RTL, which is in the known-issues list.
    * - ``readout supply``
      - ``btp_readout``: the drain reads only in phase 3
      - ``a_slot_supply`` fails
-   * - ``make test-asap7``, small build, ``smoke`` and ``numpy``
-     - ``btp_sram_sp``: the clock gate of the macro in row 0, column 0 also
-       opens in every cycle without a write
-     - Both pass. The column-0 macros take 989 edges in ``smoke`` instead of 0
-       to 164, every one with ``ce_in`` high
-   * - ``make test-asap7``, large build, ``numpy``
-     - The same ``btp_sram_sp`` fault
-     - Passes. The column-0 history macros take 58,772 edges instead of 1,721
-       and 2,336, every one with ``ce_in`` high
    * - ``make test-asap7``, small build, all four tests
-     - The same fault, on a copy of ``btp_sram_sp`` whose ``ce_in`` is the
-       chip enable and the row select
+     - ``btp_sram_sp``: the clock gate of the macro in column 0 also opens in
+       every cycle without a write
      - All four fail, stopped by Verilator at 1,000 reports of a macro clocked
-       without ``ce_in``. The copy with that ``ce_in`` and without the fault
-       passes all four
+       without ``ce_in``
    * - ``make netlist-x NETLIST_X_BUILD=small``
      - Macro model: the first clock edge of every macro is counted as one
        without ``ce_in``
@@ -793,8 +782,9 @@ every power replay read the counts from the log and fail unless it holds one
 count line for every macro of the netlist, no edge came without ``ce_in`` and
 no such error was printed.
 
-The wrapper drives ``ce_in`` with the row select alone, and every wrapper of
-both builds has one row of macros. On the current RTL ``ce_in`` is therefore
-high at every clock edge and the check cannot fail. It sees a clock gate
-opened without an access only when ``ce_in`` is driven by the chip enable as
-well, as the test bugs of section Faults that the checks catch show.
+The wrapper drives ``ce_in`` of a macro with the same access and row select
+that enable its clock gate, so a gate opened without an access shows as an
+edge without ``ce_in``. While ``ce_in`` was the row select alone, every
+wrapper of both builds had one row of macros and ``ce_in`` was high at every
+edge. The same planted fault then passed ``smoke`` and ``numpy`` in both
+builds.
