@@ -184,6 +184,5 @@ as one cell each. The other cell counts come from the flow.
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs are meant to leave out the sample windows. The cutpoint of `dv/formal/btp_fir.sby` selects no wire after flattening, though, before and after the FIR feed became a module of its own, so the windows stay in the FIR proofs. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
-| Macro clock check cannot fail on the current RTL | The RAM wrapper drives the `ce_in` of each macro with its row select, and every wrapper of both builds has one row of macros, so `ce_in` is high at every clock edge (the small netlist ties it high). The count of clock edges without `ce_in` in `make test-asap7`, `make netlist-x` and the power replay therefore cannot fail. A deliberate test bug that opens the clock gate of one macro per wrapper in every cycle without a write, applied to a copy of `btp_sram_sp`, passed `smoke` and `numpy` of the small build and `numpy` of the large build. With `ce_in` driven by the chip enable and the row select in the copy, the same bug fails all four `make test-asap7` tests of the small build, and the copy without it passes them (test plan, section Faults that the checks catch). That change has not been made to the RTL, and it has not been synthesized or run on a netlist. |
 | Memory transfer behind a request cut by `presetn` is slower | The memory request of a transfer that `presetn` cuts runs to its acknowledge, and the next transfer to that memory waits for it. The specification therefore counts the limit of such a transfer from the second cycle after the cut access ends, not from its first access cycle (interface specification, section Clocks and resets), and refuses a waiting test-memory access if a playback run has started when it can launch. A test-memory access after an APB reset can thus take 5 cycles, and a raw read behind a cut raw read about 21. The reference model, the bound checkers `a_apb_ready_in_time` and `a_test_ready_in_time`, and `make formal` (`control apb_restart`, `response_cut` and `test_memory_restart`) apply this rule, and the `apb_cut` test reaches it for each memory. The formal tasks assume that the LUT and the histories acknowledge within 15 and 14 cycles. |
 | LUT backdoor copy misses a write cut by `presetn` | The testbench loads single LUT entries by writing whole words from its own copy of the banks, which takes every APB write to the LUT window that completes. A write whose transfer `presetn` cuts still reaches the RAM but not the copy, so a later backdoor load of an entry in that word would put back the old values of the other three entries. No test loads the LUT through the backdoor after such a write. |
