@@ -468,10 +468,38 @@ channels are all masked is one. The written-word map has one bit per word. It
 is set in the cycle of the write and cleared in the cycle of a skip, and an APB
 read returns zeros for a word whose bit is clear.
 
-The data register is loaded with every word while the history records or is
-about to resume, zeros included. Only the registered flag decides the write,
-so the OR over the whole word ends at flop inputs and never at a clock-gate
-enable, where it left too little setup margin.
+The registers of the write stage are given in the following table. Only
+``write_q`` decides the write. The OR over the whole word ends at flop inputs
+and never at a clock-gate enable, where it left too little setup margin.
+
+.. table:: Spy write registers
+
+   ========================  ============  ==============================================  ==========================
+   Register                  Width         Loaded in a cycle with                          Clock
+   ========================  ============  ==============================================  ==========================
+   ``write_q``, ``skip_q``   1 each        every cycle                                     ``clk``
+   ``field_nonzero_q[p]``    1 per port    a load of field ``p``, set by ``rst_n``         ``clk``
+   ``g_field[p].field_q``    40 per port   ``word_load`` and (``we[p]`` or                 ``g_field[p].u_gate``
+                                           ``field_nonzero_q[p]``)
+   ``write_addr_q``          11            ``word_load``                                   ``u_write_address_gate``
+   ``slot_pos_q``,           7, 4          ``capture``                                     ``u_slot_gate``
+   ``slot_sched_q``
+   ========================  ============  ==============================================  ==========================
+
+``word_load`` is ``active`` and either ``recording_q`` or ``resume_q``, so the
+registers load while the history records or is about to resume. The data
+register ``write_data_q`` is made of one field per port, each with its own
+clock gate. A field is loaded when its port writes or when its flag says that
+it may hold data, so the field of an idle port is cleared by one load and then
+left unclocked. The flags are set by ``rst_n`` because the data register has
+no reset. Every term of a field's gate enable comes from a flop: ``active``
+and ``we`` from the output stage of the peak unit, and ``recording_q``,
+``resume_q`` and the flag from the spy history.
+
+Note that the peak unit asserts ``we`` for a masked channel as for any other,
+with zero data, so the field of a masked channel is still loaded in every word
+that carries it. Only ports without a channel in a schedule cycle stay
+unclocked.
 
 Freeze
 ------

@@ -702,7 +702,29 @@ cuts the lane data registers for that reason.
    * - ``a_raw_read_needs_map_bit``
      - ``btp_history_checker``
      - The raw-history RAM is read only for a word whose map bit is set
+   * - ``a_spy_idle_field_unclocked``, ``a_spy_field_holds``
+     - ``btp_history_checker``
+     - A port field of the spy data register is clocked only when its port
+       writes or the field holds data, and holds without a clock
    * - ``a_idle_gates_closed``, ``a_idle_words_hold``
      - ``btp_readout_checker``
      - With no event held and no slot ready, every data clock gate of the drain
        and the packer is closed
+
+The spy gating assertion was shown able to fail with the fault in the
+following table. It is a deliberate test bug, applied by hand to a copy of the
+RTL and never to the product, with the result of the tests on that copy in the
+small build, seed 1. The other gating assertions have no such record.
+
+.. list-table:: Deliberate test bugs for the gating assertions
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Assertion
+     - Fault
+     - Result
+   * - ``a_spy_idle_field_unclocked``
+     - ``btp_spy_history``: the gate of every data field is enabled by
+       ``word_load`` alone
+     - ``smoke`` and ``raw_freeze`` fail on ``a_spy_idle_field_unclocked``
+       (484 and 571 reports, on port field 1)

@@ -241,21 +241,25 @@ module btp_spy_history
   // A word of zeros is not written, because its map bit already makes it read
   // as zero. Every word whose channels are all masked is such a word.
   //
-  // The any-nonzero OR of the word goes only into write_q and skip_q. The data
-  // register loads every word while recording or resuming, zeros included,
-  // to keep the wide OR out of a clock-gate enable, where it left too little
-  // setup margin.
-  spy_word_t                  word_in;
-  logic                       word_nonzero;
-  logic                       word_load;
-  logic                       write_q;
-  logic                       skip_q;
-  logic                       data_clk;
-  logic                       slot_clk;
-  logic      [SPY_ADDR_W-1:0] write_addr_q;
-  spy_word_t                  write_data_q;
-  logic      [ SPY_POS_W-1:0] slot_pos_q;
-  logic      [   SCHED_W-1:0] slot_sched_q;
+  // Each port field of the data register has its own clock gate, opened by the
+  // port's write enable or by the field's nonzero flag, so the field of an idle
+  // port is cleared by one load and then stays unclocked. The OR of the whole
+  // word would leave too little setup margin in a gate enable, so it goes only
+  // into write_q and skip_q. The flags reset to set because the data register
+  // has no reset.
+  spy_word_t                    word_in;
+  logic                         word_nonzero;
+  logic                         word_load;
+  logic      [ENERGY_PORTS-1:0] field_load;
+  logic      [ENERGY_PORTS-1:0] field_nonzero_q;
+  logic                         write_q;
+  logic                         skip_q;
+  logic                         write_address_clk;
+  logic                         slot_clk;
+  logic      [  SPY_ADDR_W-1:0] write_addr_q;
+  spy_word_t                    write_data_q;
+  logic      [   SPY_POS_W-1:0] slot_pos_q;
+  logic      [     SCHED_W-1:0] slot_sched_q;
 
   always_comb begin
     for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
@@ -270,23 +274,49 @@ module btp_spy_history
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_q <= 1'b0;
-      skip_q  <= 1'b0;
+      write_q         <= 1'b0;
+      skip_q          <= 1'b0;
+      field_nonzero_q <= '1;
     end else begin
       write_q <= capture && word_nonzero;
       skip_q  <= capture && !word_nonzero;
+      for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+        if (field_load[port]) begin
+          field_nonzero_q[port] <= (word_in[port] != '0);
+        end
+      end
     end
   end
 
-  btp_clock_gate u_data_gate (
+  // Data fields
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_field
+    logic      field_clk;
+    spy_port_t field_q;
+
+    assign field_load[port] = word_load && (we[port] || field_nonzero_q[port]);
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (field_load[port]),
+        .gated_clk(field_clk)
+    );
+
+    always_ff @(posedge field_clk) begin
+      field_q <= word_in[port];
+    end
+
+    assign write_data_q[port] = field_q;
+  end
+
+  // Write address
+  btp_clock_gate u_write_address_gate (
       .clk      (clk),
       .enable   (word_load),
-      .gated_clk(data_clk)
+      .gated_clk(write_address_clk)
   );
 
-  always_ff @(posedge data_clk) begin
+  always_ff @(posedge write_address_clk) begin
     write_addr_q <= sched_start ? start_base : base_q + SPY_ADDR_W'(sched);
-    write_data_q <= word_in;
   end
 
   btp_clock_gate u_slot_gate (

@@ -44,6 +44,7 @@ module btp_history_checker
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
     input logic                                  spy_skip,
     input logic [  SPY_WORD_W-1:0]               spy_write_data,
+    input logic [ENERGY_PORTS-1:0]               spy_field_load,
     input logic [  SPY_ADDR_W-1:0]               spy_write_addr,
     input logic [   SPY_POS_W-1:0]               spy_slot_pos,
     input logic [     SCHED_W-1:0]               spy_slot_sched
@@ -167,6 +168,45 @@ module btp_history_checker
                    + 32'(spy_slot_sched));
 
   // ---------------------------------------------------------------------------
+  // Spy data register gating
+  // ---------------------------------------------------------------------------
+  // A field of the data register is clocked only for a port that writes or
+  // while the field holds data, so an idle port leaves a zero field unclocked.
+  // The register has no reset, so a field counts from its first load.
+  //
+  // The hold check compares with a registered copy, because $stable of a net
+  // declared in the generate block reported changes of a field that held.
+  logic [ENERGY_PORTS-1:0] spy_field_known_q;
+  logic [ENERGY_PORTS-1:0] spy_field_load_q;
+  logic [  SPY_WORD_W-1:0] spy_write_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_field_known_q <= '0;
+      spy_field_load_q  <= '1;
+    end else begin
+      spy_field_known_q <= spy_field_known_q | spy_field_load;
+      spy_field_load_q  <= spy_field_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spy_write_data_q <= spy_write_data;
+  end
+
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_spy_field
+    localparam int unsigned FIRST_BIT = port * SPY_PORT_W;
+
+    a_spy_idle_field_unclocked :
+    assert property (spy_field_load[port] && spy_field_known_q[port] |->
+                     spy_we[port] || (spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0));
+
+    a_spy_field_holds :
+    assert property (!spy_field_load_q[port] |->
+                     spy_write_data[FIRST_BIT+:SPY_PORT_W] == spy_write_data_q[FIRST_BIT+:SPY_PORT_W]);
+  end
+
+  // ---------------------------------------------------------------------------
   // Recorded range
   // ---------------------------------------------------------------------------
   logic [XING_SEQ_W-1:0] last_lag;
@@ -281,6 +321,7 @@ bind btp_history btp_history_checker u_checker (
     .spy_odd       (spy.spy_odd),
     .spy_skip      (u_spy.skip_q),
     .spy_write_data(u_spy.write_data_q),
+    .spy_field_load(u_spy.field_load),
     .spy_write_addr(u_spy.write_addr_q),
     .spy_slot_pos  (u_spy.slot_pos_q),
     .spy_slot_sched(u_spy.slot_sched_q)
