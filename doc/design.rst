@@ -291,6 +291,33 @@ before it.
 Every channel of every crossing processed is written once to the energy store,
 with energy 0 when it is masked.
 
+The output stage drives the fields of ``btp_energy_if`` listed in the following
+table. Every field comes from a flop, and the per-port fields of a port are
+loaded together behind the port's gate ``u_output_gate``.
+
+.. table:: Energy interface fields
+
+   ==============  ========================  ===================================================
+   Field           Width                     Content
+   ==============  ========================  ===================================================
+   ``active``      1                         Schedule cycle of a processed crossing
+   ``sched``       ``SCHED_W``               Schedule cycle
+   ``slot``        ``SLOT_W``                Energy-store ring slot of the crossing
+   ``we``          1 per port                A channel completes on the port
+   ``channel``     ``CH_IDX_W`` per port     Channel of the port
+   ``energy``      ``ENERGY_W`` per port     Calibrated energy, 0 for a masked channel
+   ``sat``         1 per port                Energy forced to ``ENERGY_SAT``
+   ``warm``        1 per port                Channel in warm-up, energy 0
+   ``spy_even``,   ``SPY_W`` per port each   Scaled FIR outputs of the peak, 0 for a masked
+   ``spy_odd``                               channel
+   ``nonzero``     1 per port                ``energy``, ``spy_even`` or ``spy_odd`` is not 0
+   ==============  ========================  ===================================================
+
+``nonzero`` is registered in the same cycle as the data, from the energy
+selected after the LUT read and the two spy values of the lookup stage. It
+adds an OR of 40 bits behind the LUT read data, and it lets the spy history
+decide its clock gates without that OR. The framer does not use it.
+
 Framer
 ======
 
@@ -462,15 +489,15 @@ large build, 80 in the small build), so channel ``c`` sits in word
 
 The ports of schedule cycle ``s`` arrive on ``energy_if`` in cycle
 ``x = 14 + s``. In that cycle the word is registered together with a flag that
-tells whether any of its bits is set, and in cycle ``x = 15 + s`` the word is
-written when the flag is set. A word of zeros is skipped, and every word whose
+tells whether any port has ``we`` and ``nonzero`` set, and in cycle
+``x = 15 + s`` the word is written when the flag is set. A word of zeros is skipped, and every word whose
 channels are all masked is one. The written-word map has one bit per word. It
 is set in the cycle of the write and cleared in the cycle of a skip, and an APB
 read returns zeros for a word whose bit is clear.
 
 The registers of the write stage are given in the following table. Only
-``write_q`` decides the write. The OR over the whole word ends at flop inputs
-and never at a clock-gate enable, where it left too little setup margin.
+``write_q`` decides the write. ``port_nonzero[p]`` is ``we[p]`` and
+``nonzero[p]``.
 
 .. table:: Spy write registers
 
@@ -479,7 +506,7 @@ and never at a clock-gate enable, where it left too little setup margin.
    ========================  ============  ==============================================  ==========================
    ``write_q``, ``skip_q``   1 each        every cycle                                     ``clk``
    ``field_nonzero_q[p]``    1 per port    a load of field ``p``, set by ``rst_n``         ``clk``
-   ``g_field[p].field_q``    40 per port   ``word_load`` and (``we[p]`` or                 ``g_field[p].u_gate``
+   ``g_field[p].field_q``    40 per port   ``word_load`` and (``port_nonzero[p]`` or       ``g_field[p].u_gate``
                                            ``field_nonzero_q[p]``)
    ``write_addr_q``          11            ``word_load``                                   ``u_write_address_gate``
    ``slot_pos_q``,           7, 4          ``capture``                                     ``u_slot_gate``
@@ -489,17 +516,14 @@ and never at a clock-gate enable, where it left too little setup margin.
 ``word_load`` is ``active`` and either ``recording_q`` or ``resume_q``, so the
 registers load while the history records or is about to resume. The data
 register ``write_data_q`` is made of one field per port, each with its own
-clock gate. A field is loaded when its port writes or when its flag says that
-it may hold data, so the field of an idle port is cleared by one load and then
-left unclocked. The flags are set by ``rst_n`` because the data register has
-no reset. Every term of a field's gate enable comes from a flop: ``active``
-and ``we`` from the output stage of the peak unit, and ``recording_q``,
+clock gate. A field is loaded when its port brings non-zero data, or once to
+clear it when it holds data and the port brings none. The field of an idle,
+masked or quiet port therefore stays unclocked, and a word whose channels are
+all masked clocks only the fields that still hold data of the word before.
+The flags are set by ``rst_n`` because the data register has no reset. Every
+term of a field's gate enable comes from a flop: ``active``, ``we`` and
+``nonzero`` from the output stage of the peak unit, and ``recording_q``,
 ``resume_q`` and the flag from the spy history.
-
-Note that the peak unit asserts ``we`` for a masked channel as for any other,
-with zero data, so the field of a masked channel is still loaded in every word
-that carries it. Only ports without a channel in a schedule cycle stay
-unclocked.
 
 Freeze
 ------

@@ -721,19 +721,24 @@ cuts the lane data registers for that reason.
    * - ``a_raw_read_needs_map_bit``
      - ``btp_history_checker``
      - The raw-history RAM is read only for a word whose map bit is set
+   * - ``a_spy_nonzero_flag``
+     - ``btp_history_checker``
+     - The ``nonzero`` flag of a port with ``we`` set equals the OR of its
+       ``energy``, ``spy_even`` and ``spy_odd`` on the energy interface
    * - ``a_spy_idle_field_unclocked``, ``a_spy_field_holds``
      - ``btp_history_checker``
-     - A port field of the spy data register is clocked only when its port
-       writes or the field holds data, and holds without a clock
+     - A port field of the spy data register is clocked only when the field
+       coming in (the port's data with ``we`` set, else 0) or the data it
+       holds is non-zero, and holds without a clock
    * - ``a_idle_gates_closed``, ``a_idle_words_hold``
      - ``btp_readout_checker``
      - With no event held and no slot ready, every data clock gate of the drain
        and the packer is closed
 
-The spy gating assertion was shown able to fail with the fault in the
-following table. It is a deliberate test bug, applied by hand to a copy of the
-RTL and never to the product, with the result of the tests on that copy in the
-small build, seed 1. The other gating assertions have no such record.
+The spy gating assertions were shown able to fail with the faults in the
+following table. These are deliberate test bugs, each applied by hand to a copy
+of the RTL and never to the product, with the result of the tests on that copy
+in the small build, seed 1. The other gating assertions have no such record.
 
 .. list-table:: Deliberate test bugs for the gating assertions
    :header-rows: 1
@@ -743,7 +748,16 @@ small build, seed 1. The other gating assertions have no such record.
      - Fault
      - Result
    * - ``a_spy_idle_field_unclocked``
-     - ``btp_spy_history``: the gate of every data field is enabled by
-       ``word_load`` alone
-     - ``smoke`` and ``raw_freeze`` fail on ``a_spy_idle_field_unclocked``
-       (484 and 571 reports, on port field 1)
+     - ``btp_spy_history``: the gate of a data field is enabled by
+       ``word_load`` and (``we[p]`` or ``field_nonzero_q[p]``), so a port
+       with ``we`` set and zero data still clocks its field
+     - ``power`` with ``+power_masked``, ``raw_masks`` and ``smoke`` fail on
+       ``a_spy_idle_field_unclocked`` in port fields 0 and 1, each stopped at
+       the testbench limit of 1,000 assertion reports. ``power`` without masks
+       passes
+   * - ``a_spy_nonzero_flag``
+     - ``btp_peak_energy``: ``nonzero`` is registered from the energy alone,
+       without the two spy values
+     - ``smoke``, ``raw_masks`` and ``spy_resume`` fail with 820, 1,000 and
+       1,000 assertion reports (the last two stopped at the limit), of which
+       120, 339 and 629 are ``a_spy_nonzero_flag``

@@ -108,6 +108,7 @@ module btp_history
       .energy      (spy.energy),
       .spy_even    (spy.spy_even),
       .spy_odd     (spy.spy_odd),
+      .nonzero     (spy.nonzero),
       .freeze      (freeze_spy),
       .unfreeze    (raw_ctrl.unfreeze_spy),
       .frozen      (raw_ctrl.spy_frozen),

@@ -18,6 +18,7 @@ module btp_spy_history
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+    input logic [ENERGY_PORTS-1:0]               nonzero,
 
     // Freeze and status
     input  logic                 freeze,
@@ -241,13 +242,15 @@ module btp_spy_history
   // A word of zeros is not written, because its map bit already makes it read
   // as zero. Every word whose channels are all masked is such a word.
   //
-  // Each port field of the data register has its own clock gate, opened by the
-  // port's write enable or by the field's nonzero flag, so the field of an idle
-  // port is cleared by one load and then stays unclocked. The OR of the whole
-  // word would leave too little setup margin in a gate enable, so it goes only
-  // into write_q and skip_q. The flags reset to set because the data register
-  // has no reset.
+  // Each port field of the data register has its own clock gate. It opens for
+  // a port that writes non-zero data, or once to clear a field that still
+  // holds data, so the field of an idle, masked or quiet port stays unclocked.
+  // The peak unit registers the nonzero flag of each port beside its data,
+  // because an OR of the 40 data bits would leave too little setup margin in
+  // a gate enable. The field flags reset to set because the data register has
+  // no reset.
   spy_word_t                    word_in;
+  logic      [ENERGY_PORTS-1:0] port_nonzero;
   logic                         word_nonzero;
   logic                         word_load;
   logic      [ENERGY_PORTS-1:0] field_load;
@@ -269,7 +272,8 @@ module btp_spy_history
     end
   end
 
-  assign word_nonzero = |word_in;
+  assign port_nonzero = we & nonzero;
+  assign word_nonzero = |port_nonzero;
   assign word_load    = active && (recording_q || resume_q);
 
   always_ff @(posedge clk) begin
@@ -282,7 +286,7 @@ module btp_spy_history
       skip_q  <= capture && !word_nonzero;
       for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
         if (field_load[port]) begin
-          field_nonzero_q[port] <= (word_in[port] != '0);
+          field_nonzero_q[port] <= port_nonzero[port];
         end
       end
     end
@@ -293,7 +297,7 @@ module btp_spy_history
     logic      field_clk;
     spy_port_t field_q;
 
-    assign field_load[port] = word_load && (we[port] || field_nonzero_q[port]);
+    assign field_load[port] = word_load && (port_nonzero[port] || field_nonzero_q[port]);
 
     btp_clock_gate u_gate (
         .clk      (clk),

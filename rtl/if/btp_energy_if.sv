@@ -15,6 +15,7 @@ interface btp_energy_if;
   logic [ENERGY_PORTS-1:0]                warm;
   logic [ENERGY_PORTS-1:0][SPY_W-1:0]     spy_even;
   logic [ENERGY_PORTS-1:0][SPY_W-1:0]     spy_odd;
+  logic [ENERGY_PORTS-1:0]                nonzero;
 
   modport source(
     output active,
@@ -26,7 +27,8 @@ interface btp_energy_if;
     output sat,
     output warm,
     output spy_even,
-    output spy_odd
+    output spy_odd,
+    output nonzero
   );
 
   modport sink(
@@ -39,7 +41,8 @@ interface btp_energy_if;
     input sat,
     input warm,
     input spy_even,
-    input spy_odd
+    input spy_odd,
+    input nonzero
   );
 
   modport spy(
@@ -49,6 +52,7 @@ interface btp_energy_if;
     input channel,
     input energy,
     input spy_even,
-    input spy_odd
+    input spy_odd,
+    input nonzero
   );
 endinterface

@@ -506,6 +506,7 @@ module btp_peak_energy
     logic [ENERGY_W-1:0] output_energy_q;
     logic                output_sat_q;
     logic                output_warm_q;
+    logic                output_nonzero_q;
 
     always_comb begin
       energy = '0;
@@ -529,6 +530,7 @@ module btp_peak_energy
       output_warm_q    <= lookup_warm_q;
       output_even_q    <= lookup_even_q;
       output_odd_q     <= lookup_odd_q;
+      output_nonzero_q <= (energy != '0) || (lookup_even_q != '0) || (lookup_odd_q != '0);
     end
 
     assign energies.channel[port]  = output_channel_q;
@@ -537,6 +539,7 @@ module btp_peak_energy
     assign energies.warm[port]     = output_warm_q;
     assign energies.spy_even[port] = output_even_q;
     assign energies.spy_odd[port]  = output_odd_q;
+    assign energies.nonzero[port]  = output_nonzero_q;
   end
 
   always_comb begin

@@ -42,6 +42,7 @@ module btp_history_checker
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+    input logic [ENERGY_PORTS-1:0]               spy_nonzero,
     input logic                                  spy_skip,
     input logic [  SPY_WORD_W-1:0]               spy_write_data,
     input logic [ENERGY_PORTS-1:0]               spy_field_load,
@@ -145,6 +146,13 @@ module btp_history_checker
     end
   end
 
+  // The nonzero flag of a written port must match its data
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_spy_flag
+    a_spy_nonzero_flag :
+    assert property (spy_we[port] |-> spy_nonzero[port] == ((spy_energy[port] != '0)
+                     || (spy_even[port] != '0) || (spy_odd[port] != '0)));
+  end
+
   a_spy_no_zero_write :
   assert property (spy_write |-> $past(spy_capture && spy_word_nonzero));
 
@@ -170,9 +178,10 @@ module btp_history_checker
   // ---------------------------------------------------------------------------
   // Spy data register gating
   // ---------------------------------------------------------------------------
-  // A field of the data register is clocked only for a port that writes or
-  // while the field holds data, so an idle port leaves a zero field unclocked.
-  // The register has no reset, so a field counts from its first load.
+  // A field of the data register is clocked only when the data coming in or
+  // the data it holds is non-zero, so a zero field of an idle or masked port
+  // stays unclocked. The register has no reset, so a field counts from its
+  // first load.
   //
   // The hold check compares with a registered copy, because $stable of a net
   // declared in the generate block reported changes of a field that held.
@@ -199,7 +208,8 @@ module btp_history_checker
 
     a_spy_idle_field_unclocked :
     assert property (spy_field_load[port] && spy_field_known_q[port] |->
-                     spy_we[port] || (spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0));
+                     (spy_word[FIRST_BIT+:SPY_PORT_W] != '0)
+                     || (spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0));
 
     a_spy_field_holds :
     assert property (!spy_field_load_q[port] |->
@@ -319,6 +329,7 @@ bind btp_history btp_history_checker u_checker (
     .spy_energy    (spy.energy),
     .spy_even      (spy.spy_even),
     .spy_odd       (spy.spy_odd),
+    .spy_nonzero   (spy.nonzero),
     .spy_skip      (u_spy.skip_q),
     .spy_write_data(u_spy.write_data_q),
     .spy_field_load(u_spy.field_load),

@@ -23,6 +23,7 @@ module btp_pnr_framer
     input logic [ENERGY_PORTS-1:0]               energy_warm,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] energy_spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] energy_spy_odd,
+    input logic [ENERGY_PORTS-1:0]               energy_nonzero,
 
     // Frame descriptor
     input logic              frame_start_request,
@@ -70,6 +71,7 @@ module btp_pnr_framer
   assign energies.warm     = energy_warm;
   assign energies.spy_even = energy_spy_even;
   assign energies.spy_odd  = energy_spy_odd;
+  assign energies.nonzero  = energy_nonzero;
 
   assign frame.start       = frame_start_request;
   assign frame.slot        = frame_slot;

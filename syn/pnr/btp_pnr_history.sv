@@ -27,6 +27,7 @@ module btp_pnr_history
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_spy_odd,
+    input logic [ENERGY_PORTS-1:0]               spy_nonzero,
 
     input  logic                     hist_read_req,
     input  logic [  HIST_ADDR_W-1:0] hist_read_addr,
@@ -105,6 +106,7 @@ module btp_pnr_history
   assign spy.energy                    = spy_energy;
   assign spy.spy_even                  = spy_spy_even;
   assign spy.spy_odd                   = spy_spy_odd;
+  assign spy.nonzero                   = spy_nonzero;
 
   assign hist.read_req                 = hist_read_req;
   assign hist.read_addr                = hist_read_addr;

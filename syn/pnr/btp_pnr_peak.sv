@@ -34,6 +34,7 @@ module btp_pnr_peak
     output logic [ENERGY_PORTS-1:0]               energies_warm,
     output logic [ENERGY_PORTS-1:0][   SPY_W-1:0] energies_spy_even,
     output logic [ENERGY_PORTS-1:0][   SPY_W-1:0] energies_spy_odd,
+    output logic [ENERGY_PORTS-1:0]               energies_nonzero,
 
     input  logic                      lut_access_req,
     input  logic                      lut_access_write,
@@ -81,6 +82,7 @@ module btp_pnr_peak
   assign energies_warm     = energies.warm;
   assign energies_spy_even = energies.spy_even;
   assign energies_spy_odd  = energies.spy_odd;
+  assign energies_nonzero  = energies.nonzero;
 
   assign lut_access.req    = lut_access_req;
   assign lut_access.write  = lut_access_write;
