@@ -18,6 +18,7 @@ module btp_spy_history
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+    input logic [ENERGY_PORTS-1:0]               nonzero,
 
     // Freeze and status
     input  logic                 freeze,
@@ -241,21 +242,27 @@ module btp_spy_history
   // A word of zeros is not written, because its map bit already makes it read
   // as zero. Every word whose channels are all masked is such a word.
   //
-  // The any-nonzero OR of the word goes only into write_q and skip_q. The data
-  // register loads every word while recording or resuming, zeros included,
-  // to keep the wide OR out of a clock-gate enable, where it left too little
-  // setup margin.
-  spy_word_t                  word_in;
-  logic                       word_nonzero;
-  logic                       word_load;
-  logic                       write_q;
-  logic                       skip_q;
-  logic                       data_clk;
-  logic                       slot_clk;
-  logic      [SPY_ADDR_W-1:0] write_addr_q;
-  spy_word_t                  write_data_q;
-  logic      [ SPY_POS_W-1:0] slot_pos_q;
-  logic      [   SCHED_W-1:0] slot_sched_q;
+  // Each port field of the data register has its own clock gate. It opens for
+  // a port that writes non-zero data, or once to clear a field that still
+  // holds data, so the field of an idle, masked or quiet port stays unclocked.
+  // The peak unit registers the nonzero flag of each port beside its data,
+  // because an OR of the 40 data bits would leave too little setup margin in
+  // a gate enable. The field flags reset to set because the data register has
+  // no reset.
+  spy_word_t                    word_in;
+  logic      [ENERGY_PORTS-1:0] port_nonzero;
+  logic                         word_nonzero;
+  logic                         word_load;
+  logic      [ENERGY_PORTS-1:0] field_load;
+  logic      [ENERGY_PORTS-1:0] field_nonzero_q;
+  logic                         write_q;
+  logic                         skip_q;
+  logic                         write_address_clk;
+  logic                         slot_clk;
+  logic      [  SPY_ADDR_W-1:0] write_addr_q;
+  spy_word_t                    write_data_q;
+  logic      [   SPY_POS_W-1:0] slot_pos_q;
+  logic      [     SCHED_W-1:0] slot_sched_q;
 
   always_comb begin
     for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
@@ -265,28 +272,55 @@ module btp_spy_history
     end
   end
 
-  assign word_nonzero = |word_in;
+  assign port_nonzero = we & nonzero;
+  assign word_nonzero = |port_nonzero;
   assign word_load    = active && (recording_q || resume_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_q <= 1'b0;
-      skip_q  <= 1'b0;
+      write_q         <= 1'b0;
+      skip_q          <= 1'b0;
+      field_nonzero_q <= '1;
     end else begin
       write_q <= capture && word_nonzero;
       skip_q  <= capture && !word_nonzero;
+      for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
+        if (field_load[port]) begin
+          field_nonzero_q[port] <= port_nonzero[port];
+        end
+      end
     end
   end
 
-  btp_clock_gate u_data_gate (
+  // Data fields
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_field
+    logic      field_clk;
+    spy_port_t field_q;
+
+    assign field_load[port] = word_load && (port_nonzero[port] || field_nonzero_q[port]);
+
+    btp_clock_gate u_gate (
+        .clk      (clk),
+        .enable   (field_load[port]),
+        .gated_clk(field_clk)
+    );
+
+    always_ff @(posedge field_clk) begin
+      field_q <= word_in[port];
+    end
+
+    assign write_data_q[port] = field_q;
+  end
+
+  // Write address
+  btp_clock_gate u_write_address_gate (
       .clk      (clk),
       .enable   (word_load),
-      .gated_clk(data_clk)
+      .gated_clk(write_address_clk)
   );
 
-  always_ff @(posedge data_clk) begin
+  always_ff @(posedge write_address_clk) begin
     write_addr_q <= sched_start ? start_base : base_q + SPY_ADDR_W'(sched);
-    write_data_q <= word_in;
   end
 
   btp_clock_gate u_slot_gate (
