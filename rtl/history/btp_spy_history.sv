@@ -244,7 +244,9 @@ module btp_spy_history
   //
   // Each port field of the data register has its own clock gate. It opens for
   // a port that writes non-zero data, or once to clear a field that still
-  // holds data, so the field of an idle, masked or quiet port stays unclocked.
+  // holds data when another port writes, so the field of an idle, masked or
+  // quiet port stays unclocked and a word of zeros clocks no field. A skipped
+  // word may leave old data in the register, which is never written.
   // The peak unit registers the nonzero flag of each port beside its data,
   // because an OR of the 40 data bits would leave too little setup margin in
   // a gate enable. The field flags reset to set because the data register has
@@ -297,7 +299,8 @@ module btp_spy_history
     logic      field_clk;
     spy_port_t field_q;
 
-    assign field_load[port] = word_load && (port_nonzero[port] || field_nonzero_q[port]);
+    assign field_load[port] = word_load
+        && (port_nonzero[port] || (field_nonzero_q[port] && word_nonzero));
 
     btp_clock_gate u_gate (
         .clk      (clk),

@@ -159,10 +159,10 @@ module btp_history_checker
   a_spy_nonzero_written :
   assert property (spy_capture && spy_word_nonzero |=> spy_write);
 
-  // The write flag is registered from the word at the inputs, so the word
-  // registered for the RAM must agree with it.
+  // The write flag is registered from the word at the inputs. A skipped word
+  // may leave older data in the register, which is never written.
   a_spy_flag_matches_word :
-  assert property (spy_write || spy_skip |-> spy_write == (spy_write_data != '0));
+  assert property (spy_write || spy_skip |-> spy_write == ($past(spy_word) != '0));
 
   a_spy_write_or_skip :
   assert property (!(spy_write && spy_skip));
@@ -178,10 +178,11 @@ module btp_history_checker
   // ---------------------------------------------------------------------------
   // Spy data register gating
   // ---------------------------------------------------------------------------
-  // A field of the data register is clocked only when the data coming in or
-  // the data it holds is non-zero, so a zero field of an idle or masked port
-  // stays unclocked. The register has no reset, so a field counts from its
-  // first load.
+  // A field of the data register is clocked only when the data coming in is
+  // non-zero, or when it holds non-zero data and another field of the word
+  // brings data. A zero field of an idle or masked port and every field of a
+  // word of zeros stay unclocked. The register has no reset, so a field
+  // counts from its first load.
   //
   // The hold check compares with a registered copy, because $stable of a net
   // declared in the generate block reported changes of a field that held.
@@ -209,7 +210,7 @@ module btp_history_checker
     a_spy_idle_field_unclocked :
     assert property (spy_field_load[port] && spy_field_known_q[port] |->
                      (spy_word[FIRST_BIT+:SPY_PORT_W] != '0)
-                     || (spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0));
+                     || ((spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0) && (spy_word != '0)));
 
     a_spy_field_holds :
     assert property (!spy_field_load_q[port] |->
