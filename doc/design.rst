@@ -525,7 +525,8 @@ read returns zeros for a word whose bit is clear.
 
 The registers of the write stage are given in the following table. Only
 ``write_q`` decides the write. ``port_nonzero[p]`` is ``we[p]`` and
-``nonzero[p]``.
+``nonzero[p]``, and ``word_nonzero`` is the OR of ``port_nonzero`` over the
+ports.
 
 .. table:: Spy write registers
 
@@ -535,7 +536,7 @@ The registers of the write stage are given in the following table. Only
    ``write_q``, ``skip_q``   1 each        every cycle                                     ``clk``
    ``field_nonzero_q[p]``    1 per port    a load of field ``p``, set by ``rst_n``         ``clk``
    ``g_field[p].field_q``    40 per port   ``word_load`` and (``port_nonzero[p]`` or       ``g_field[p].u_gate``
-                                           ``field_nonzero_q[p]``)
+                                           ``field_nonzero_q[p]`` and ``word_nonzero``)
    ``write_addr_q``          11            ``word_load``                                   ``u_write_address_gate``
    ``slot_pos_q``,           7, 4          ``capture``                                     ``u_slot_gate``
    ``slot_sched_q``
@@ -545,9 +546,11 @@ The registers of the write stage are given in the following table. Only
 registers load while the history records or is about to resume. The data
 register ``write_data_q`` is made of one field per port, each with its own
 clock gate. A field is loaded when its port brings non-zero data, or once to
-clear it when it holds data and the port brings none. The field of an idle,
-masked or quiet port therefore stays unclocked, and a word whose channels are
-all masked clocks only the fields that still hold data of the word before.
+clear it when it holds data, its port brings none and another port of the word
+does. The field of an idle, masked or quiet port therefore stays unclocked, and
+a word of zeros, such as every word whose channels are all masked, clocks no
+field. Such a word is skipped, so the data that it leaves in the register is
+never written.
 The flags are set by ``rst_n`` because the data register has no reset. Every
 term of a field's gate enable comes from a flop: ``active``, ``we`` and
 ``nonzero`` from the output stage of the peak unit, and ``recording_q``,

@@ -771,8 +771,9 @@ cuts the lane data registers for that reason.
    * - ``a_spy_idle_field_unclocked``, ``a_spy_field_holds``
      - ``btp_history_checker``
      - A port field of the spy data register is clocked only when the field
-       coming in (the port's data with ``we`` set, else 0) or the data it
-       holds is non-zero, and holds without a clock
+       coming in (the port's data with ``we`` set, else 0) is non-zero, or
+       when the data it holds and the word coming in are both non-zero, and
+       holds without a clock
    * - ``a_idle_gates_closed``, ``a_idle_words_hold``
      - ``btp_readout_checker``
      - With no event held and no slot ready, every data clock gate of the drain
@@ -798,6 +799,12 @@ in the small build, seed 1. The other gating assertions have no such record.
        ``a_spy_idle_field_unclocked`` in port fields 0 and 1, each stopped at
        the testbench limit of 1,000 assertion reports. ``power`` without masks
        passes
+   * - ``a_spy_idle_field_unclocked``
+     - ``btp_spy_history``: the gate of a data field is enabled by
+       ``word_load`` and (``port_nonzero[p]`` or ``field_nonzero_q[p]``), so
+       a field that holds data is cleared in a word of zeros
+     - ``smoke``, ``raw_masks`` and ``power`` with ``+power_mask=masked`` fail
+       with 78, 319 and 251 reports of ``a_spy_idle_field_unclocked``
    * - ``a_spy_nonzero_flag``
      - ``btp_peak_energy``: ``nonzero`` is registered from the energy alone,
        without the two spy values
