@@ -178,6 +178,7 @@ as one cell each. The other cell counts come from the flow.
 | Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, but only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and the FIR feed, the ingress front and lane, the APB slave, the global registers, the configuration tile, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
+| Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Netlist tests predate playback | `make netlist-test` ran only on the small netlist of the RTL before the test memory, playback and the slice-gated input register. The Verilator build of the current large netlist ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench fix that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). It has not been tried since, and the small netlist test was not run either. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
