@@ -9,7 +9,7 @@ import sys
 
 from btp_cells import expand, parse
 
-SUMMARY = re.compile(r"^MACRO_EDGES (\d+) (\d+) (\S.*)$")
+SUMMARY = re.compile(r"^MACRO_EDGES (\d+) (\d+) (\d+) (\S.*)$")
 REPORT = "clocked without ce_in"
 
 
@@ -39,17 +39,19 @@ def main():
                 found = SUMMARY.match(line.rstrip("\n"))
                 if not found:
                     raise SystemExit(f"{args.log}:{number}: unparsed macro summary")
-                path = found.group(3).strip()
+                path = found.group(4).strip()
                 if path in counts:
                     raise SystemExit(f"{args.log}:{number}: second summary of {path}")
-                counts[path] = (int(found.group(1)), int(found.group(2)))
+                counts[path] = (int(found.group(1)), int(found.group(2)), int(found.group(3)))
             elif REPORT in line:
                 reports += 1
 
-    edges = sum(edge for edge, _ in counts.values())
-    without = sum(bad for _, bad in counts.values())
+    edges = sum(edge for edge, _, _ in counts.values())
+    without = sum(bad for _, bad, _ in counts.values())
+    unknown = sum(level for _, _, level in counts.values())
     print(f"macro clocks: {len(counts)} of {expected} macros counted, {edges} edges, "
-          f"{without} without ce_in, {reports} reports in the log")
+          f"{without} without ce_in, {unknown} to an unknown level with ce_in unknown, "
+          f"{reports} reports in the log")
 
     # Verdict
     status = 0
@@ -57,7 +59,7 @@ def main():
         print(f"FAIL macro clocks: {len(counts)} summaries for {expected} macros in the netlist")
         status = 1
     if without != 0 or reports != 0:
-        for path, (_, bad) in sorted(counts.items()):
+        for path, (_, bad, _) in sorted(counts.items()):
             if bad:
                 print(f"  {bad:8} edges without ce_in: {path}")
         print("FAIL macro clocks: edges without ce_in")

@@ -43,19 +43,29 @@ module btp_macro_model #(
   // clock of a tile that is not accessed. Icarus only prints $error, so every
   // model also prints its counts at the end, and the netlist runs fail when a
   // count is missing or an edge came without ce_in.
+  //
+  // A netlist started from X clocks a gated macro to an unknown level while
+  // the gate enable, which also drives ce_in, is still unknown. Such an edge
+  // is counted apart, because the run cannot tell an access from none. An
+  // unknown clock edge with ce_in low is an edge without ce_in.
   int edges = 0;
   int edges_without_ce = 0;
+  int edges_unknown = 0;
 
   always @(posedge clk) begin
-    edges = edges + 1;
-    if (ce_in !== 1'b1) begin
-      edges_without_ce = edges_without_ce + 1;
-      $error("%m clocked without ce_in");
+    if (clk === 1'b1 || ce_in === 1'b0) begin
+      edges = edges + 1;
+      if (ce_in !== 1'b1) begin
+        edges_without_ce = edges_without_ce + 1;
+        $error("%m clocked without ce_in");
+      end
+    end else begin
+      edges_unknown = edges_unknown + 1;
     end
   end
 
   final begin
-    $display("MACRO_EDGES %0d %0d %m", edges, edges_without_ce);
+    $display("MACRO_EDGES %0d %0d %0d %m", edges, edges_without_ce, edges_unknown);
   end
 
 `ifdef __ICARUS__
