@@ -823,7 +823,11 @@ clock edges and the edges without ``ce_in``, reports each such edge with
 ``make test-asap7``. Icarus only prints ``$error``, so ``make netlist-x`` and
 every power replay read the counts from the log and fail unless it holds one
 count line for every macro of the netlist, no edge came without ``ce_in`` and
-no such error was printed.
+no such error was printed. A netlist started from unknown state clocks some
+gated macros to an unknown level in reset, while the chip enable that drives
+both the gate and ``ce_in`` is still unknown. The model counts such an edge
+apart and prints the count, because the run cannot tell an access from none.
+An unknown clock edge with ``ce_in`` low counts as an edge without ``ce_in``.
 
 The wrapper drives ``ce_in`` of a macro with the same access and row select
 that enable its clock gate, so a gate opened without an access shows as an

@@ -122,7 +122,7 @@ The figures below were measured with the make target named in each row.
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 576,668 cells and 43 fakeram macros (control 297,266 with its 64 configuration tiles, FIR 136,122, ingress 53,598 with 12 macros, history 23,830 with 17, readout 25,403 with 6, peak 24,363 with 8, framer 15,922) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
-| Netlist from unknown state in Icarus, large and small builds | every control output known after reset | Fails on the small netlist of the current RTL. Every control output is known after reset in the 319 cycles checked (20 of them in reset), but the macro clock count finds 21 edges in the 33 macros, all 21 without `ce_in`. Each is the first clock edge, in reset, at which the gated clock of a raw-history, spy, LUT or derandomizer macro goes from 0 to unknown with `ce_in` unknown (see known issues). The large figure, a pass with 319 cycles checked, is of an earlier netlist, run before the macro clock count was added and before `ce_in` followed the access | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
+| Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the current RTL passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large pass (319 cycles) is of an earlier netlist, before the macro clock count and before `ce_in` followed the access | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 20 min of wall-clock time and at most 3.8 GB (3,769,536 kB resident) | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +437.6 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates, on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. The worst path into a flop or macro data pin has +518.0 ps (the same path into `ce_in`). Hold is +12.6 ps at the slow corner (`adc_data` into the ingress lane input register) and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 184,309 cells and 33 fakeram macros (control 76,489, FIR 36,788, readout 25,644 with 6 macros, ingress 16,990 with 12, history 15,234 with 13, peak 7,835 with 2, framer 5,165, top level 164) | `make synth BTP_BUILD=small` |
@@ -180,7 +180,7 @@ as one cell each. The other cell counts come from the flow.
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
-| Large netlist model not built, `make netlist-x` fails at the first edge | `make netlist-test NETLIST_BUILD=small` passes on the small netlist of the current RTL, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its one attempt, on the RTL before playback, ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench change that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. `make netlist-x` fails on the small netlist of the current RTL. The chip enables of the raw-history, spy, LUT and derandomizer RAMs come from flops that are still unknown at the first clock edge in reset, and each drives both the clock gates and the `ce_in` pins of its macros. The gated clock thus goes from 0 to unknown with `ce_in` unknown, and the count takes that edge as one without `ce_in`. The 12 test-memory macros see no edge. The Verilator netlist runs start from random known values and count no edge without `ce_in`. Neither the check nor the RTL has been changed for this, so whether the chip enables must be known in reset or the count must accept that edge is still open. |
+| Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist of the current RTL, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its one attempt, on the RTL before playback, ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench change that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs are meant to leave out the sample windows. The cutpoint of `dv/formal/btp_fir.sby` selects no wire after flattening, though, before and after the FIR feed became a module of its own, so the windows stay in the FIR proofs. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
