@@ -45,14 +45,6 @@ export ADDITIONAL_LIBS    = $(foreach macro,$(BTP_MACROS),$(PLATFORM_DIR)/lib/NL
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
-# Straps over 512x8 macros, which are narrower than the M5 strap pitch of the
-# platform grid. No unit has such macros since the lookup moved to 2048x39, and
-# the peak unit keeps the grid of its last layout attempt until it is laid out
-# again.
-ifeq ($(BTP_UNIT),peak)
-export PDN_TCL            = $(BTP_ROOT)/syn/pnr/btp_pdn.tcl
-endif
-
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
@@ -64,11 +56,24 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan, placement and repair
 # -----------------------------------------------------------------------------
+# The framer's energy rows converge on one 64-bit beat mux, which left
+# thousands of routing violations at 40 % utilization, so its cells are spread
+ifeq ($(BTP_UNIT),framer)
+export CORE_UTILIZATION        ?= 25
+export PLACE_DENSITY           ?= 0.40
+endif
+# Wire repeaters between the eight lookup macros of peak found no free site
+# in 2 um channels, so its macros get wider halos on a larger die
+ifeq ($(BTP_UNIT),peak)
+export CORE_UTILIZATION        ?= 30
+export MACRO_PLACE_HALO         = 5 5
+endif
+export CORE_UTILIZATION        ?= 40
+export PLACE_DENSITY           ?= 0.55
+
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
 # after extraction. Repair after global routing is skipped because it can end
 # detailed routing in DRT-9419 after a badly missed clock. Both corners are
 # timed again on the routed netlist.
-export CORE_UTILIZATION        ?= 40
-export PLACE_DENSITY           ?= 0.55
 export HOLD_SLACK_MARGIN       ?= 20
 export SKIP_INCREMENTAL_REPAIR ?= 1
