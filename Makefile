@@ -298,12 +298,13 @@ netlist-x: $(NETLIST_X)
 	@mkdir -p $(NETLIST_X_DIR)
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || (echo "ASAP7 cell models not found"; exit 1)
 	iverilog -g2012 -s btp_netlist_x_tb $(if $(filter small,$(NETLIST_X_BUILD)),-DBTP_SMALL) \
-	  -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
+	  -I syn/netlist -o $(NETLIST_X_DIR)/sim.vvp $(CELL_MODELS) $(ICARUS_MACROS) $(NETLIST_X) \
 	  syn/netlist/btp_netlist_x_tb.sv > $(NETLIST_X_DIR)/compile.log 2>&1 \
 	  || (tail -n 20 $(NETLIST_X_DIR)/compile.log; exit 1)
 	vvp -n $(NETLIST_X_DIR)/sim.vvp > $(NETLIST_X_DIR)/sim.log 2>&1 || (tail -n 20 $(NETLIST_X_DIR)/sim.log; exit 1)
 	@grep -E "^(PASS|FAIL|ERROR)" $(NETLIST_X_DIR)/sim.log
 	@grep -q "^PASS netlist_x" $(NETLIST_X_DIR)/sim.log
+	$(PYTHON) syn/btp_macro_edges.py --log $(NETLIST_X_DIR)/sim.log --netlist $(NETLIST_X)
 
 # -----------------------------------------------------------------------------
 # Gate-level simulation of a synthesized build
@@ -347,11 +348,12 @@ netlist-test: $(NETLIST_DIR)/obj/Vbtp_tb
 	@! grep -L "^TEST PASSED" $(NETLIST_DIR)/smoke.log $(NETLIST_DIR)/tmr.log | grep -q .
 
 # Power: the RTL power test on the macro models records every port in every
-# cycle, once with all channels enabled and once masked. Icarus replays each
-# recording on the synthesized netlist, compares every output in every cycle
-# after reset and dumps the activity of the test's window, which OpenSTA then
-# reads. The netlist of the large build is too big for a Verilator model on
-# these machines, and Icarus runs it in a few hundred megabytes.
+# cycle, once for each mask of POWER_RUNS. Icarus replays each recording on the
+# synthesized netlist, compares every output in every cycle after reset and
+# dumps the activity of the test's window, which OpenSTA then reads. The
+# netlist of the large build is too big for a Verilator model on these
+# machines, and Icarus runs it in a few hundred megabytes.
+POWER_RUNS   = enabled masked scattered
 POWER_DIR    = $(BUILD_DIR)/syn/$(NETLIST_BUILD)/power
 POWER_RTL    = $(BUILD_DIR)/asap7/$(NETLIST_BUILD)/obj/Vbtp_tb
 POWER_VECTORS = $(BUILD_DIR)/$(NETLIST_BUILD)/vectors
@@ -370,25 +372,27 @@ $(REPLAY_SEQ):
 	mv $@.part $@
 
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
-                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/btp_replay.py syn/btp_cells.py
+                    $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/netlist/btp_netlist_ports.svh \
+                    syn/btp_replay.py syn/btp_cells.py syn/btp_macro_edges.py
 	@mkdir -p $(POWER_DIR)/$*
-	$(POWER_RTL) +test=power $(if $(filter masked,$*),+power_masked) +seed=$(SEED) \
+	$(POWER_RTL) +test=power +power_mask=$* +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
 	  +record=$(POWER_DIR)/$*.rec > $(POWER_DIR)/$*_rtl.log 2>&1 \
 	  || (tail -n 20 $(POWER_DIR)/$*_rtl.log; exit 1)
 	grep -q "^TEST PASSED power" $(POWER_DIR)/$*_rtl.log
 	$(PYTHON) syn/btp_replay.py --record $(POWER_DIR)/$*.rec --netlist $(NETLIST) --out $(POWER_DIR)/$*
 	iverilog -g2012 -s btp_power_replay_tb $(if $(filter small,$(NETLIST_BUILD)),-DBTP_SMALL) \
-	  -I $(POWER_DIR)/$* -o $(POWER_DIR)/$*/sim.vvp $(REPLAY_CELLS) $(ICARUS_MACROS) $(NETLIST) \
+	  -I $(POWER_DIR)/$* -I syn/netlist -o $(POWER_DIR)/$*/sim.vvp $(REPLAY_CELLS) $(ICARUS_MACROS) $(NETLIST) \
 	  syn/netlist/btp_power_replay_tb.sv > $(POWER_DIR)/$*/compile.log 2>&1 \
 	  || (tail -n 20 $(POWER_DIR)/$*/compile.log; exit 1)
 	vvp -n $(POWER_DIR)/$*/sim.vvp +stimulus=$(POWER_DIR)/$*/stimulus.txt +vcd=$@.part \
 	  > $(POWER_DIR)/$*_replay.log 2>&1 || (tail -n 20 $(POWER_DIR)/$*_replay.log; exit 1)
 	grep -E "^(PASS|FAIL) replay" $(POWER_DIR)/$*_replay.log
 	grep -q "^PASS replay" $(POWER_DIR)/$*_replay.log
+	$(PYTHON) syn/btp_macro_edges.py --log $(POWER_DIR)/$*_replay.log --netlist $(NETLIST)
 	mv $@.part $@
 
-power: vectors-$(NETLIST_BUILD) $(POWER_DIR)/enabled.vcd $(POWER_DIR)/masked.vcd
+power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)
 	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
 
 clean:

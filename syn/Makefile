@@ -47,32 +47,35 @@ timing:
 	@grep -E "^worst slack" $(WORK)/timing_fast.rpt
 	@cat $(WORK)/cells.rpt
 
-# Activity comes from a replay of the power test on this netlist, run once with
-# 48 channels masked and once with all channels enabled, on the same input.
-POWER_DIR = $(WORK)/power
+# Activity comes from replays of the power test on this netlist, on the same
+# input, with all channels enabled, with the channels above the first quarter
+# masked, and with one channel in four enabled.
+POWER_DIR  = $(WORK)/power
+POWER_RUNS = enabled masked scattered
 
 power:
 	@mkdir -p $(POWER_DIR)
-	for run in enabled masked; do \
+	for run in $(POWER_RUNS); do \
 	  BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
 	    BTP_ACTIVITY=$(POWER_DIR)/$$run.vcd sta -no_init -exit btp_power.tcl > $(POWER_DIR)/$$run.rpt \
 	    || exit 1; \
 	done
-	python3 btp_power_ratio.py $(POWER_DIR)/enabled.rpt $(POWER_DIR)/masked.rpt
+	python3 btp_power_ratio.py $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).rpt)
 
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
 # The block is laid out unit by unit from the same config.mk and SDC as
-# synthesis. PNR_UNIT selects the units of one call. The ingress of the large
-# build is past what one run can route here, so the small build's is laid out.
-# Control is laid out by its parts. The README lists what PNR_UNITS leaves
-# out and why.
-PNR_UNITS ?= framer history readout fir_engine xing_timer status_regs ctrl_windows ingress
+# synthesis. PNR_UNIT selects the units of one call. A replicated module is
+# laid out once, so the FIR array is its feed and one engine, and the ingress
+# is its front and one channel-position lane. Control is laid out by its
+# parts, one configuration tile for the 64, and the memory ports inside the
+# memory windows.
+PNR_UNITS ?= framer history readout peak fir_feed fir_engine ingress_front ingress_lane \
+             ctrl_apb ctrl_regs ctrl_tile status_regs ctrl_windows xing_timer
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
-PNR_BUILD_ingress ?= small
 
 pnr_build = $(or $(PNR_BUILD_$(1)),$(BTP_BUILD))
 pnr_dir   = $(PNR_WORK)/$(1)/results/asap7/btp_$(call pnr_build,$(1))_$(1)/base
@@ -81,6 +84,27 @@ pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
 pnr: $(addprefix pnr-,$(PNR_UNIT))
 	python3 btp_pnr_report.py --work $(PNR_WORK) \
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
+
+# Generic-cell count of each unit in Yosys alone, before any layout. Clock
+# gates and macros are kept as cells from their Liberty files, and the TMR
+# copies keep their own hierarchy, so that they are not merged.
+SIZE_LIBS = $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib $(MACRO_LIBS)
+
+.PHONY: pnr-size
+
+pnr-size: $(addprefix pnr-size-,$(PNR_UNIT))
+	@for unit in $(PNR_UNIT); do \
+	  printf '%-14s %-6s %s\n' $$unit $(call pnr_build,$$unit) \
+	    "$$(grep -E '^ +[0-9]+ +cells$$' $(PNR_WORK)/$$unit/size.rpt | tail -n 1)"; \
+	done
+
+pnr-size-%:
+	@mkdir -p $(PNR_WORK)/$*
+	cd .. && TMPDIR=/tmp yosys -q -l $(PNR_WORK)/$*/size.log \
+	  -p 'read_liberty -lib $(SIZE_LIBS)' \
+	  -p 'read_slang --keep-hierarchy -D BTP_ASAP7 -f rtl/btp_$(call pnr_build,$*).f $(addprefix syn/,$(wildcard pnr/btp_pnr_$*.sv)) --top $(call pnr_top,$*)' \
+	  -p 'synth -top $(call pnr_top,$*) -flatten' \
+	  -p 'tee -q -o $(PNR_WORK)/$*/size.rpt stat -top $(call pnr_top,$*)'
 
 pnr-%: pnr-flow-%
 	$(MAKE) pnr-check-$*
