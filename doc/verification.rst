@@ -593,8 +593,7 @@ Each bounded-response property and the macro clock check (section Macro
 clocks) was shown able to fail. The faults in the following table are
 deliberate test bugs, applied by hand to a copy of the RTL or of the macro
 model and never to the product, with the result of the proof task or run on
-that copy. The two that pass show that the macro clock check cannot fail on
-the current RTL, which is in the known-issues list.
+that copy.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -624,21 +623,11 @@ the current RTL, which is in the known-issues list.
    * - ``readout supply``
      - ``btp_readout``: the drain reads only in phase 3
      - ``a_slot_supply`` fails
-   * - ``make test-asap7``, small build, ``smoke`` and ``numpy``
-     - ``btp_sram_sp``: the clock gate of the macro in row 0, column 0 also
-       opens in every cycle without a write
-     - Both pass. The column-0 macros take 989 edges in ``smoke`` instead of 0
-       to 164, every one with ``ce_in`` high
-   * - ``make test-asap7``, large build, ``numpy``
-     - The same ``btp_sram_sp`` fault
-     - Passes. The column-0 history macros take 58,772 edges instead of 1,721
-       and 2,336, every one with ``ce_in`` high
    * - ``make test-asap7``, small build, all four tests
-     - The same fault, on a copy of ``btp_sram_sp`` whose ``ce_in`` is the
-       chip enable and the row select
+     - ``btp_sram_sp``: the clock gate of the macro in column 0 also opens in
+       every cycle without a write
      - All four fail, stopped by Verilator at 1,000 reports of a macro clocked
-       without ``ce_in``. The copy with that ``ce_in`` and without the fault
-       passes all four
+       without ``ce_in``
    * - ``make netlist-x NETLIST_X_BUILD=small``
      - Macro model: the first clock edge of every macro is counted as one
        without ``ce_in``
@@ -775,10 +764,53 @@ cuts the lane data registers for that reason.
    * - ``a_raw_read_needs_map_bit``
      - ``btp_history_checker``
      - The raw-history RAM is read only for a word whose map bit is set
+   * - ``a_spy_nonzero_flag``
+     - ``btp_history_checker``
+     - The ``nonzero`` flag of a port with ``we`` set equals the OR of its
+       ``energy``, ``spy_even`` and ``spy_odd`` on the energy interface
+   * - ``a_spy_idle_field_unclocked``, ``a_spy_field_holds``
+     - ``btp_history_checker``
+     - A port field of the spy data register is clocked only when the field
+       coming in (the port's data with ``we`` set, else 0) is non-zero, or
+       when the data it holds and the word coming in are both non-zero, and
+       holds without a clock
    * - ``a_idle_gates_closed``, ``a_idle_words_hold``
      - ``btp_readout_checker``
      - With no event held and no slot ready, every data clock gate of the drain
        and the packer is closed
+
+The spy gating assertions were shown able to fail with the faults in the
+following table. These are deliberate test bugs, each applied by hand to a copy
+of the RTL and never to the product, with the result of the tests on that copy
+in the small build, seed 1. The other gating assertions have no such record.
+
+.. list-table:: Deliberate test bugs for the gating assertions
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Assertion
+     - Fault
+     - Result
+   * - ``a_spy_idle_field_unclocked``
+     - ``btp_spy_history``: the gate of a data field is enabled by
+       ``word_load`` and (``we[p]`` or ``field_nonzero_q[p]``), so a port
+       with ``we`` set and zero data still clocks its field
+     - ``power`` with ``+power_mask=masked``, ``raw_masks`` and ``smoke`` fail on
+       ``a_spy_idle_field_unclocked`` in port fields 0 and 1, each stopped at
+       the testbench limit of 1,000 assertion reports. ``power`` without masks
+       passes
+   * - ``a_spy_idle_field_unclocked``
+     - ``btp_spy_history``: the gate of a data field is enabled by
+       ``word_load`` and (``port_nonzero[p]`` or ``field_nonzero_q[p]``), so
+       a field that holds data is cleared in a word of zeros
+     - ``smoke``, ``raw_masks`` and ``power`` with ``+power_mask=masked`` fail
+       with 78, 319 and 251 reports of ``a_spy_idle_field_unclocked``
+   * - ``a_spy_nonzero_flag``
+     - ``btp_peak_energy``: ``nonzero`` is registered from the energy alone,
+       without the two spy values
+     - ``smoke``, ``raw_masks`` and ``spy_resume`` fail with 820, 1,000 and
+       1,000 assertion reports (the last two stopped at the limit), of which
+       120, 339 and 629 are ``a_spy_nonzero_flag``
 
 Macro clocks
 ------------
@@ -793,8 +825,9 @@ every power replay read the counts from the log and fail unless it holds one
 count line for every macro of the netlist, no edge came without ``ce_in`` and
 no such error was printed.
 
-The wrapper drives ``ce_in`` with the row select alone, and every wrapper of
-both builds has one row of macros. On the current RTL ``ce_in`` is therefore
-high at every clock edge and the check cannot fail. It sees a clock gate
-opened without an access only when ``ce_in`` is driven by the chip enable as
-well, as the test bugs of section Faults that the checks catch show.
+The wrapper drives ``ce_in`` of a macro with the same access and row select
+that enable its clock gate, so a gate opened without an access shows as an
+edge without ``ce_in``. While ``ce_in`` was the row select alone, every
+wrapper of both builds had one row of macros and ``ce_in`` was high at every
+edge. The same planted fault then passed ``smoke`` and ``numpy`` in both
+builds.

@@ -42,8 +42,10 @@ module btp_history_checker
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
     input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
+    input logic [ENERGY_PORTS-1:0]               spy_nonzero,
     input logic                                  spy_skip,
     input logic [  SPY_WORD_W-1:0]               spy_write_data,
+    input logic [ENERGY_PORTS-1:0]               spy_field_load,
     input logic [  SPY_ADDR_W-1:0]               spy_write_addr,
     input logic [   SPY_POS_W-1:0]               spy_slot_pos,
     input logic [     SCHED_W-1:0]               spy_slot_sched
@@ -144,16 +146,23 @@ module btp_history_checker
     end
   end
 
+  // The nonzero flag of a written port must match its data
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_spy_flag
+    a_spy_nonzero_flag :
+    assert property (spy_we[port] |-> spy_nonzero[port] == ((spy_energy[port] != '0)
+                     || (spy_even[port] != '0) || (spy_odd[port] != '0)));
+  end
+
   a_spy_no_zero_write :
   assert property (spy_write |-> $past(spy_capture && spy_word_nonzero));
 
   a_spy_nonzero_written :
   assert property (spy_capture && spy_word_nonzero |=> spy_write);
 
-  // The write flag is registered from the word at the inputs, so the word
-  // registered for the RAM must agree with it.
+  // The write flag is registered from the word at the inputs. A skipped word
+  // may leave older data in the register, which is never written.
   a_spy_flag_matches_word :
-  assert property (spy_write || spy_skip |-> spy_write == (spy_write_data != '0));
+  assert property (spy_write || spy_skip |-> spy_write == ($past(spy_word) != '0));
 
   a_spy_write_or_skip :
   assert property (!(spy_write && spy_skip));
@@ -165,6 +174,48 @@ module btp_history_checker
   a_spy_address_matches_map :
   assert property (spy_write |-> 32'(spy_write_addr) == 32'(spy_slot_pos) * SCHED_CYCLES
                    + 32'(spy_slot_sched));
+
+  // ---------------------------------------------------------------------------
+  // Spy data register gating
+  // ---------------------------------------------------------------------------
+  // A field of the data register is clocked only when the data coming in is
+  // non-zero, or when it holds non-zero data and another field of the word
+  // brings data. A zero field of an idle or masked port and every field of a
+  // word of zeros stay unclocked. The register has no reset, so a field
+  // counts from its first load.
+  //
+  // The hold check compares with a registered copy, because $stable of a net
+  // declared in the generate block reported changes of a field that held.
+  logic [ENERGY_PORTS-1:0] spy_field_known_q;
+  logic [ENERGY_PORTS-1:0] spy_field_load_q;
+  logic [  SPY_WORD_W-1:0] spy_write_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_field_known_q <= '0;
+      spy_field_load_q  <= '1;
+    end else begin
+      spy_field_known_q <= spy_field_known_q | spy_field_load;
+      spy_field_load_q  <= spy_field_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spy_write_data_q <= spy_write_data;
+  end
+
+  for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_spy_field
+    localparam int unsigned FIRST_BIT = port * SPY_PORT_W;
+
+    a_spy_idle_field_unclocked :
+    assert property (spy_field_load[port] && spy_field_known_q[port] |->
+                     (spy_word[FIRST_BIT+:SPY_PORT_W] != '0)
+                     || ((spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0) && (spy_word != '0)));
+
+    a_spy_field_holds :
+    assert property (!spy_field_load_q[port] |->
+                     spy_write_data[FIRST_BIT+:SPY_PORT_W] == spy_write_data_q[FIRST_BIT+:SPY_PORT_W]);
+  end
 
   // ---------------------------------------------------------------------------
   // Recorded range
@@ -279,8 +330,10 @@ bind btp_history btp_history_checker u_checker (
     .spy_energy    (spy.energy),
     .spy_even      (spy.spy_even),
     .spy_odd       (spy.spy_odd),
+    .spy_nonzero   (spy.nonzero),
     .spy_skip      (u_spy.skip_q),
     .spy_write_data(u_spy.write_data_q),
+    .spy_field_load(u_spy.field_load),
     .spy_write_addr(u_spy.write_addr_q),
     .spy_slot_pos  (u_spy.slot_pos_q),
     .spy_slot_sched(u_spy.slot_sched_q)
