@@ -151,32 +151,34 @@ ps at the slow (WC) and fast (BC) corners.
 |---|---|---|---|---|---|---|---|---|
 | `btp_fir_engine`, one of the twelve engines | large | 8,489 | 0 | 0 | 0 | +1041.3 / +1666.2 | +20.8 / +19.1 | `make pnr PNR_UNIT=fir_engine` |
 | `btp_xing_timer`, the crossing timer of control | large | 1,461 | 0 | 0 | 0 | +630.4 / +998.6 | +47.9 / +33.9 | `make pnr PNR_UNIT=xing_timer` |
+| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,157 | 0 | 0 | 0 | +861.9 / +1099.0 | +104.4 / +65.6 | `make pnr PNR_UNIT=ctrl_tile` |
+| `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,615 | 0 | 0 | 0 | +838.6 / +1097.5 | +61.1 / +32.0 | `make pnr PNR_UNIT=ctrl_windows` |
+| `btp_status_regs` | large | 257 | 0 | 0 | 0 | +977.1 / +1170.5 | +47.1 / +32.1 | `make pnr PNR_UNIT=status_regs` |
+| `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,031 | 0 | 0 | 0 | +751.3 / +1048.3 | +36.0 / +18.0 | `make pnr PNR_UNIT=ingress_lane` |
 
 The other units of `PNR_UNITS` did not complete a layout. Their sizes and best
 figures are given in the following table. Generic cells are the count of
 `make -C syn pnr-size` on the current RTL, with clock gates and macros counted
-as one cell each. The other cell counts come from the flow.
+as one cell each. The other cell counts come from the flow. A run that the
+machine stopped for lack of memory is not counted as an attempt.
 
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
-| framer | large | 14,864 (21,030 generic) | Second attempt stopped in the second detailed-routing pass after 3 hours on a loaded machine. Global route estimated +937 ps of setup slack, and the first routing pass left 6,481 violations. That wrapper still tied the header's playback flag to zero, which is now a port. |
-| history | large | 24,140, 17 macros (16,594 generic) | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates. |
-| readout | large | 28,205, 6 macros (20,825 generic) | Clock-tree synthesis closed hold with 1,351 buffers, global route gave +240.8 ps of setup slack. Stopped at the start of detailed routing. |
-| peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. The lookup now sits on 8 `fakeram7_2048x39` macros (the unit synthesized alone gives 24,272 cells and +894.7 ps of setup slack before placement). Not laid out since. |
+| framer | large | 14,864 (21,030 generic) | Three attempts. The third spread the unit over a die at 25 % utilization with a placement density of 0.40 (`syn/config.mk`): global route had no overflow (13.4 % of the routing resources used) and estimated +866.4 ps of setup slack, and the first detailed-routing pass left 4,165 violations, against 6,481 at 40 % utilization. It was stopped 60 % into the second pass (2,934 violations), after 1 hour 47 minutes of detailed routing on two threads at 7 GB, to free memory for the power run. |
+| history | large | 24,140, 17 macros (16,594 generic) | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates or the per-field spy gates. |
+| readout | large | 28,205, 6 macros (20,825 generic) | Reached detailed routing again on the current RTL. Global route estimated +3.2 ps of setup slack, and the first detailed-routing pass left 7,630 violations. The router was stopped twice by the machine for lack of memory (at 6.6 and 8.0 GB, while other runs shared it) and then by hand 40 % into the second pass (7,784 violations, 9.2 GB), to free memory for the CI run. |
+| peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. With the 8 `fakeram7_2048x39` macros and the platform grid, the third attempt failed detailed placement at 40 % utilization (18 wire repeaters found no site between the macros). The fourth, at 30 % with 5 um macro halos, had no global-route overflow (3.4 % used), but its router took 11 GB 10 % into the first pass and was stopped to free memory for the power run. The unit has gained the per-port non-zero flags of the spy gating since. |
 | `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
 | `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 1,236 generic, 12 macros | Not laid out yet. Before the split the small build's whole ingress was tried twice: the first attempt failed on an out-of-date wrapper and the second was stopped in synthesis for lack of memory. |
-| `btp_ingress_lane`, one of the eight channel positions | large | 6,007 generic | Not laid out yet. |
 | `btp_ctrl_apb` | large | 3,490 generic | Not laid out yet. It now holds the OR of the 64 tile read words, so 2,048 of its 2,764 port bits are tile words. |
 | `btp_ctrl_regs` | large | 4,086 generic | Not laid out yet. The global registers only. |
-| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 3,445 generic | Not laid out yet. |
-| `btp_status_regs`, `btp_ctrl_windows` | large | 203 and 640 generic (1,024 for the windows in an earlier count) | Not started for lack of time. The windows unit holds the four `btp_ctrl_mem_port` instances. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, but only `btp_fir_engine` and `btp_xing_timer` completed a layout, and both meet every criterion. Framer, history and readout reached detailed routing and were stopped, peak failed twice, and the FIR feed, the ingress front and lane, the APB slave, the global registers, the configuration tile, the status registers and the memory windows have no result (section Layout). Any RTL change reruns every unit, so a fresh `make pnr` takes many hours. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Six units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the memory windows, the status registers and the ingress lane. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed, the ingress front, the APB slave and the global registers have not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
