@@ -88,20 +88,22 @@ most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME are given in
 the following table. The two-core run was limited by `taskset -c 0,1` on a
-machine that other builds shared (load 12 to 17 on 8 cores), on the tree before
-the configuration tiles, the LUT words and the power-run changes were merged.
-The eight-core run used every core of the same machine while a synthesis and
-other builds ran beside it, on the RTL and testbench that this README describes.
+machine that other builds shared (load 12 to 17 on 8 cores), on an earlier
+tree, before the configuration tiles, the LUT words, the power-run changes, the
+module splits for layout, the spy field gating and `spy_resume`. It has not
+been repeated on the current tree. The eight-core run used every core of the
+same machine while layouts and a power run shared it, on the RTL and testbench
+that this README describes.
 
 | Step | 2 shared cores | 8 cores | Result |
 |---|---|---|---|
-| `lint` | 38 s | 22 s | passed |
-| `elab` | 37 s | 20 s | passed |
-| `test` (coverage builds) | 916 s | 296 s | 70 of 70 and 72 of 72 runs passed (`apb_cut` added since the two-core run) |
-| `coverage` | 2 s | 2 s | passed. Lines 97.9 % in both builds, branches 99.3 % (large) and 99.1 % (small), cover points 76 of 76 (large) and 71 of 71 (small) in the eight-core run |
-| `formal` | 172 s | 98 s | passed, 17 of 17 tasks |
-| `mutants` | 723 s | 273 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
-| Total | 1,888 s (31.5 min) | 711 s (11.9 min) | |
+| `lint` | 38 s | 27 s | passed |
+| `elab` | 37 s | 23 s | passed |
+| `test` (coverage builds) | 916 s | 274 s | 70 of 70 and 74 of 74 runs passed (`apb_cut` and `spy_resume` added since the two-core run) |
+| `coverage` | 2 s | 1 s | passed. Lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 78 of 78 (large) and 73 of 73 (small) in the eight-core run |
+| `formal` | 172 s | 63 s | passed, 17 of 17 tasks |
+| `mutants` | 723 s | 249 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
+| Total | 1,888 s (31.5 min) | 638 s (10.6 min) | |
 
 ## Measured results
 
@@ -114,9 +116,9 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| RTL line and branch coverage, both builds | 90 % each | lines 97.9 % (large and small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
-| Cover points of the test plan | every point hit | 76 of 76 (large), 71 of 71 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 98 s with 2 jobs | `make formal` |
+| RTL line and branch coverage, both builds | 90 % each | lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
+| Cover points of the test plan | every point hit | 78 of 78 (large), 73 of 73 (small) | `make coverage` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 63 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +237.6 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q` | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
