@@ -76,9 +76,10 @@ foreach cell [get_cells *] {
 puts "Units"
 report_power -instances $units -digits 6
 
+# Synthesis may flatten the FIR array, whose engines then sit at the top
 set engines {}
-foreach cell [get_cells -quiet u_fir/*] {
-  if {[get_property $cell is_hierarchical] && [string match *u_engine* [get_full_name $cell]]} {
+foreach cell [concat [get_cells -quiet u_fir/*] [get_cells -quiet u_fir.*]] {
+  if {[get_property $cell is_hierarchical] && [string match *u_engine [get_full_name $cell]]} {
     lappend engines $cell
   }
 }

@@ -96,6 +96,11 @@ def read_report(path):
     sections = split_sections(path, text)
     groups = parse_groups(path, sections["Groups"])
     units = parse_instances(path, sections["Units"], "unit")
+    # A flattened FIR array leaves its parts at the top, named u_fir.<part>
+    if "u_fir" not in units:
+        parts = [name for name in units if name.startswith("u_fir.")]
+        if parts:
+            units["u_fir"] = sum(units.pop(name) for name in parts)
     engines = parse_instances(path, sections["Engines"], "engine")
     macros = parse_instances(path, sections["Macros"], "macro")
     registers = parse_instances(path, sections["Registers"], "register")
