@@ -26,6 +26,16 @@ report_checks -path_delay max -group_path_count 20 -fields {slew cap input_pins}
 report_checks -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 10 -digits 1 >> $report
 report_checks -path_delay min -group_path_count 5 -digits 1 >> $report
+
+# Spy data field gates, whose enables must come from flops
+set spy_enables [get_pins -quiet -hierarchical -filter "name == ENA" *g_field*]
+if {$top == "btp_top" && [llength $spy_enables] == 0} {
+  puts "Error: no spy data field gate found"
+  exit 1
+}
+if {[llength $spy_enables] > 0} {
+  report_checks -path_delay max -to $spy_enables -digits 1 >> $report
+}
 report_wns -digits 1 >> $report
 report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
