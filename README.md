@@ -155,6 +155,7 @@ ps at the slow (WC) and fast (BC) corners.
 | `btp_xing_timer`, the crossing timer of control | large | 1,461 | 0 | 0 | 0 | +630.4 / +998.6 | +47.9 / +33.9 | `make pnr PNR_UNIT=xing_timer` |
 | `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,157 | 0 | 0 | 0 | +861.9 / +1099.0 | +104.4 / +65.6 | `make pnr PNR_UNIT=ctrl_tile` |
 | `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,615 | 0 | 0 | 0 | +838.6 / +1097.5 | +61.1 / +32.0 | `make pnr PNR_UNIT=ctrl_windows` |
+| `btp_ctrl_regs`, the global registers | large | 4,606 | 0 | 0 | 0 | +901.6 / +1103.0 | +68.9 / +33.8 | `make pnr PNR_UNIT=ctrl_regs` |
 | `btp_status_regs` | large | 257 | 0 | 0 | 0 | +977.1 / +1170.5 | +47.1 / +32.1 | `make pnr PNR_UNIT=status_regs` |
 | `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,031 | 0 | 0 | 0 | +751.3 / +1048.3 | +36.0 / +18.0 | `make pnr PNR_UNIT=ingress_lane` |
 
@@ -173,14 +174,13 @@ machine stopped for lack of memory is not counted as an attempt.
 | `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
 | `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 1,236 generic, 12 macros | Not laid out yet. Before the split the small build's whole ingress was tried twice: the first attempt failed on an out-of-date wrapper and the second was stopped in synthesis for lack of memory. |
 | `btp_ctrl_apb` | large | 3,490 generic | Not laid out yet. It now holds the OR of the 64 tile read words, so 2,048 of its 2,764 port bits are tile words. |
-| `btp_ctrl_regs` | large | 4,086 generic | Not laid out yet. The global registers only. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Six units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the memory windows, the status registers and the ingress lane. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed, the ingress front, the APB slave and the global registers have not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Seven units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the global registers, the memory windows, the status registers and the ingress lane. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed, the ingress front and the APB slave have not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
