@@ -128,7 +128,8 @@ The figures below were measured with the make target named in each row.
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 20 min of wall-clock time and at most 3.8 GB (3,769,536 kB resident) | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +437.6 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates, on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. The worst path into a flop or macro data pin has +518.0 ps (the same path into `ce_in`). Hold is +12.6 ps at the slow corner (`adc_data` into the ingress lane input register) and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 184,309 cells and 33 fakeram macros (control 76,489, FIR 36,788, readout 25,644 with 6 macros, ingress 16,990 with 12, history 15,234 with 13, peak 7,835 with 2, framer 5,165, top level 164) | `make synth BTP_BUILD=small` |
-| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 41.1 % (15.11 mW masked, 36.74 mW enabled), on the synthesized large netlist of the tree before the clock-gating changes listed in the known issues, without clock tree or wire parasitics. Both replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,203 flop outputs and 99.7 % of all cell outputs annotated. Largest masked parts: raw history 2.57 mW, spy history 2.60, peak 2.41, ingress 2.34, FIR 1.92, readout 1.85, framer 1.05. `make power` now also runs the scattered mask (channels 0, 4, 8 and so on enabled) for information. It has not been measured on the large netlist | `make power` |
+| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist of the current RTL (569,035 cells), without clock tree or wire parasitics. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
+| Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
 
 ## Layout
 
@@ -179,7 +180,7 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Power ratio above 40 % | `make power` gave 41.1 % on the large netlist of the tree before the last power changes, against the target of 40 %. The first figure, on the RTL at the start of that work, was 47.2 %, but that replay lost every raw-history write to a zero-delay race between the platform flop model and the gated macro clocks, which the replay flop model with a 50 ps clock-to-Q now avoids, so it is not a valid figure. The LUT on 2048-word macros and one gate per macro brought the valid figure to 41.1 %. The last changes (gated readout, framer slot and constant registers, delay-line and peak state gates, no raw-history RAM read of an unwritten word, no zero written over a zero in the energy store) took the small build from 51.6 % to 43.1 % in replays that still had the race, and they have not been measured on the large netlist. The OpenSTA figure is from the synthesized netlist, not a routed one. The activity files of the 41.1 % run were read after removing the real-valued parameter that the replay flop model then declared, which OpenSTA's VCD reader refuses; the model now holds a literal delay. |
+| Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %), the readout and control (about 100 %) do not depend on the mask, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Seven units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the global registers, the memory windows, the status registers and the ingress lane. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed, the ingress front and the APB slave have not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
