@@ -68,7 +68,14 @@ ifeq ($(BTP_UNIT),peak)
 export CORE_UTILIZATION        ?= 30
 export MACRO_PLACE_HALO         = 5 5
 endif
+# The APB slave takes the 64 tile read words, so its die is sized for 2,764
+# pins (265 um of perimeter at two tracks per pin) rather than for its cells
+ifeq ($(BTP_UNIT),ctrl_apb)
+export DIE_AREA                 = 0 0 80 80
+export CORE_AREA                = 1.08 1.08 78.92 78.92
+else
 export CORE_UTILIZATION        ?= 40
+endif
 export PLACE_DENSITY           ?= 0.55
 
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
