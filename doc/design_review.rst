@@ -319,3 +319,52 @@ specification. It found the cases of the following table.
        effect. A wait state on the core-memory and playback windows would
        avoid both.
      - Listed in the known issues
+
+A review of the power work found the cases of the following table, and the
+fix of row 31 was checked for the case of row 32.
+
+.. list-table:: Review of the power work
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 31
+     - With the OR out of the gate enable (row 28), the spy data register
+       loaded in every cycle of recording, so with 48 channels masked it
+       clocked zero words in every cycle.
+     - Moderate
+     - One gate per port field. The peak unit registers a non-zero flag of
+       each port beside its data, and a field loads only for non-zero data
+       or to clear old data when the word is written.
+     - ``a_spy_idle_field_unclocked`` and ``a_spy_nonzero_flag``, with the
+       deliberate test bugs of the test plan, and ``make power``
+   * - 32
+     - A field whose port fell idle, for example when its channel is masked
+       while recording, would keep its old data and write it into the next
+       word that another port writes.
+     - Serious
+     - The field keeps a flag of held data, which forces one clearing load
+       in the next written word.
+     - ``a_spy_word_written``, ``spy_resume`` (mask changes while recording
+       and around unfreezes)
+   * - 33
+     - The power run masked only whole beats and history words, the most
+       favourable pattern, so no figure showed partly masked words.
+     - Minor
+     - ``make power`` adds a run with one channel in four enabled, reported
+       for information.
+     - ``make power`` (known issues give its figure)
+   * - 34
+     - Every RAM wrapper has one row of macros, and ``ce_in`` was the row
+       select, so it was high at every edge and a clock gate opened without
+       an access could not be caught.
+     - Moderate
+     - ``ce_in`` follows the access and the row select, as the gate enable
+       does, and ``make netlist-x`` and the power replay fail on any edge
+       without ``ce_in`` or a missing count.
+     - ``make test-asap7``, ``make netlist-x`` and ``make power``, with the
+       deliberate test bugs of the test plan
