@@ -161,6 +161,7 @@ ps at the slow (WC) and fast (BC) corners.
 | `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,615 | 0 | 0 | 0 | +838.6 / +1097.5 | +61.1 / +32.0 | `make pnr PNR_UNIT=ctrl_windows` |
 | `btp_ctrl_regs`, the global registers | large | 4,606 | 0 | 0 | 0 | +901.6 / +1103.0 | +68.9 / +33.8 | `make pnr PNR_UNIT=ctrl_regs` |
 | `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 2,238 | 12 | 0 | 0 | +851.6 / +1114.3 | +11.6 / +21.4 | `make pnr PNR_UNIT=ingress_front` |
+| `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die for its 2,764 pins | large | 4,275 | 0 | 0 | 0 | +790.9 / +1089.7 | +64.0 / +40.6 | `make pnr PNR_UNIT=ctrl_apb` |
 | `btp_status_regs` | large | 257 | 0 | 0 | 0 | +977.1 / +1170.5 | +47.1 / +32.1 | `make pnr PNR_UNIT=status_regs` |
 | `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,031 | 0 | 0 | 0 | +751.3 / +1048.3 | +36.0 / +18.0 | `make pnr PNR_UNIT=ingress_lane` |
 
@@ -177,14 +178,13 @@ machine stopped for lack of memory is not counted as an attempt.
 | readout | large | 28,205, 6 macros (20,825 generic) | Reached detailed routing again on the current RTL. Global route estimated +3.2 ps of setup slack, and the first detailed-routing pass left 7,630 violations. The router was stopped twice by the machine for lack of memory (at 6.6 and 8.0 GB, while other runs shared it) and then by hand 40 % into the second pass (7,784 violations, 9.2 GB), to free memory for the CI run. |
 | peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. With the 8 `fakeram7_2048x39` macros and the platform grid, the third attempt failed detailed placement at 40 % utilization (18 wire repeaters found no site between the macros). The fourth, at 30 % with 5 um macro halos, had no global-route overflow (3.4 % used), but its router took 11 GB 10 % into the first pass and was stopped to free memory for the power run. The unit has gained the per-port non-zero flags of the spy gating since. |
 | `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
-| `btp_ctrl_apb` | large | 3,490 generic | Not laid out yet. It now holds the OR of the 64 tile read words, so 2,048 of its 2,764 port bits are tile words. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Eight units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed and the APB slave have not completed a layout (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Control and the ingress are thus laid out in full. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
 | History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
