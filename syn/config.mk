@@ -62,9 +62,10 @@ ifeq ($(BTP_UNIT),framer)
 export CORE_UTILIZATION        ?= 25
 export PLACE_DENSITY           ?= 0.40
 endif
-# Wire repeaters between the eight lookup macros of peak found no free site
-# in 2 um channels, so its macros get wider halos on a larger die
-ifeq ($(BTP_UNIT),peak)
+# Wire repeaters between the lookup macros of peak, and a write-data flop
+# between the history macros, found no free site in 2 um channels, so their
+# macros get wider halos on a larger die
+ifneq ($(filter peak history,$(BTP_UNIT)),)
 export CORE_UTILIZATION        ?= 30
 export MACRO_PLACE_HALO         = 5 5
 endif
