@@ -147,8 +147,8 @@ other side of the ports sit on the same clock tree. `make pnr` runs the units
 of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
 The default list covers the whole large build, and `make -C syn pnr-size` gives
 the generic-cell count of each unit from Yosys alone, without the flow. Most
-units are placed at 40 % utilization. The framer is spread at 25 %, peak gets
-5 um macro halos at 30 %, and the APB slave gets a fixed 80 um die because its
+units are placed at 40 % utilization. The framer is spread at 25 %, peak and
+history get 5 um macro halos at 30 %, and the APB slave gets a fixed 80 um die because its
 2,764 pins need 265 um of perimeter. The
 units that completed a layout are given in the following table, with slack in
 ps at the slow (WC) and fast (BC) corners.
