@@ -174,7 +174,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
 | framer | large | 14,864 (21,030 generic) | Three attempts. The third spread the unit over a die at 25 % utilization with a placement density of 0.40 (`syn/config.mk`): global route had no overflow (13.4 % of the routing resources used) and estimated +866.4 ps of setup slack, and the first detailed-routing pass left 4,165 violations, against 6,481 at 40 % utilization. It was stopped 60 % into the second pass (2,934 violations), after 1 hour 47 minutes of detailed routing on two threads at 7 GB, to free memory for the power run. |
-| history | large | 24,140, 17 macros (16,594 generic) | The first attempt failed clock-tree synthesis (hold buffers that could not be placed). The second passed it with history-specific clock-tree settings, which are now removed because every macro has its own clock gate, and was stopped at the start of detailed routing. Not rerun with the per-macro gates or the per-field spy gates. |
+| history | large | 24,140, 17 macros (16,594 generic) | Four attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), and the second passed it with history-specific clock-tree settings and was stopped at the start of detailed routing. With one gate per macro and the per-field spy gates, the third failed detailed placement at 40 % utilization (a raw-history write-data flop found no site between the macros). The fourth, at 30 % with 5 um halos, passed clock-tree synthesis (841 hold endpoints repaired with 4,450 buffers) and global route without overflow, which estimated -66.6 ps of setup slack (from the port `hist_read_addr` through the raw-history address decode into a macro clock-gate enable) and -133.8 ps of hold slack at WC (raw-history `write_data_q` into a macro `wd_in`). It was stopped in detailed routing when this work was submitted. |
 | readout | large | 28,205, 6 macros (20,825 generic) | Reached detailed routing again on the current RTL. Global route estimated +3.2 ps of setup slack, and the first detailed-routing pass left 7,630 violations. The router was stopped twice by the machine for lack of memory (at 6.6 and 8.0 GB, while other runs shared it) and then by hand 40 % into the second pass (7,784 violations, 9.2 GB), to free memory for the CI run. |
 | peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. With the 8 `fakeram7_2048x39` macros and the platform grid, the third attempt failed detailed placement at 40 % utilization (18 wire repeaters found no site between the macros). The fourth, at 30 % with 5 um macro halos, had no global-route overflow (3.4 % used), but its router took 11 GB 10 % into the first pass and was stopped to free memory for the power run. The unit has gained the per-port non-zero flags of the spy gating since. |
 | `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
@@ -185,7 +185,7 @@ machine stopped for lack of memory is not counted as an attempt.
 |---|---|
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. Framer, readout and peak reached detailed routing and were stopped, the framer after three attempts and peak after four, history has not been laid out with its per-macro and per-field gates, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
-| History layout not rerun with one gate per macro | One clock gate per row drove 7 to 10 history macros spread over the die, so the gated clock reached them about 350 ps after the write-data flops and hold failed at BC in clock-tree synthesis. `btp_sram_sp` now gives every macro its own gate, and the history-specific clock-tree settings are gone from `syn/config.mk`. No layout has been run since, so no routed figure shows that hold closes without those settings. |
+| History timing in layout | With one gate per macro, clock-tree synthesis of the history unit no longer fails, but after global route the unit has -66.6 ps of setup slack from its read-address port `hist_read_addr` into a raw-history macro clock-gate enable, and -133.8 ps of hold slack at WC from `u_raw/write_data_q` into a macro `wd_in`, with estimated parasitics (section Layout). Registering the read address inside the history before its decode, and hold buffering or a later launch of the write data, are the likely fixes. Neither is made, and no routed figure exists. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist of the current RTL, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its one attempt, on the RTL before playback, ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench change that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
