@@ -87,23 +87,20 @@ call and every such wait became a trigger of its own, which took Verilator
 most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME are given in
-the following table. The two-core run was limited by `taskset -c 0,1` on a
-machine that other builds shared (load 12 to 17 on 8 cores), on an earlier
-tree, before the configuration tiles, the LUT words, the power-run changes, the
-module splits for layout, the spy field gating and `spy_resume`. It has not
-been repeated on the current tree. The eight-core run used every core of the
-same machine while layouts and a power run shared it, on the RTL and testbench
-that this README describes.
+the following table, both on the RTL and testbench that this README describes.
+The two-core run was limited by `taskset -c 0,1` while a layout ran on the
+other cores. The eight-core run used every core of the same machine while
+layouts and a power run shared it.
 
-| Step | 2 shared cores | 8 cores | Result |
+| Step | 2 cores | 8 cores | Result |
 |---|---|---|---|
-| `lint` | 38 s | 27 s | passed |
-| `elab` | 37 s | 23 s | passed |
-| `test` (coverage builds) | 916 s | 274 s | 70 of 70 and 74 of 74 runs passed (`apb_cut` and `spy_resume` added since the two-core run) |
-| `coverage` | 2 s | 1 s | passed. Lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 78 of 78 (large) and 73 of 73 (small) in the eight-core run |
-| `formal` | 172 s | 63 s | passed, 17 of 17 tasks |
-| `mutants` | 723 s | 249 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
-| Total | 1,888 s (31.5 min) | 638 s (10.6 min) | |
+| `lint` | 20 s | 27 s | passed |
+| `elab` | 24 s | 23 s | passed |
+| `test` (coverage builds) | 533 s | 274 s | 74 of 74 runs passed |
+| `coverage` | 1 s | 1 s | passed. Lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 78 of 78 (large) and 73 of 73 (small) |
+| `formal` | 59 s | 63 s | passed, 17 of 17 tasks |
+| `mutants` | 653 s | 249 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
+| Total | 1,290 s (21.5 min) | 638 s (10.6 min) | |
 
 ## Measured results
 
