@@ -128,16 +128,6 @@ module btp_history_checker
   logic [SPY_WORD_W-1:0] spy_word;
 
   always_comb begin
-    spy_word_nonzero = 1'b0;
-    for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
-      if (spy_we[port] && ((spy_energy[port] != '0) || (spy_even[port] != '0)
-                           || (spy_odd[port] != '0))) begin
-        spy_word_nonzero = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
     spy_word = '0;
     for (int unsigned port = 0; port < ENERGY_PORTS; port++) begin
       if (spy_we[port]) begin
@@ -146,11 +136,13 @@ module btp_history_checker
     end
   end
 
+  assign spy_word_nonzero = (spy_word != '0);
+
   // The nonzero flag of a written port must match its data
   for (genvar port = 0; port < ENERGY_PORTS; port++) begin : g_spy_flag
     a_spy_nonzero_flag :
-    assert property (spy_we[port] |-> spy_nonzero[port] == ((spy_energy[port] != '0)
-                     || (spy_even[port] != '0) || (spy_odd[port] != '0)));
+    assert property (spy_we[port] |->
+                     spy_nonzero[port] == (spy_word[port*SPY_PORT_W+:SPY_PORT_W] != '0));
   end
 
   a_spy_no_zero_write :
@@ -162,7 +154,7 @@ module btp_history_checker
   // The write flag is registered from the word at the inputs. A skipped word
   // may leave older data in the register, which is never written.
   a_spy_flag_matches_word :
-  assert property (spy_write || spy_skip |-> spy_write == ($past(spy_word) != '0));
+  assert property (spy_write || spy_skip |-> spy_write == $past(spy_word_nonzero));
 
   a_spy_write_or_skip :
   assert property (!(spy_write && spy_skip));
@@ -210,7 +202,7 @@ module btp_history_checker
     a_spy_idle_field_unclocked :
     assert property (spy_field_load[port] && spy_field_known_q[port] |->
                      (spy_word[FIRST_BIT+:SPY_PORT_W] != '0)
-                     || ((spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0) && (spy_word != '0)));
+                     || ((spy_write_data[FIRST_BIT+:SPY_PORT_W] != '0) && spy_word_nonzero));
 
     a_spy_field_holds :
     assert property (!spy_field_load_q[port] |->
