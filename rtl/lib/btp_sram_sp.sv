@@ -77,7 +77,9 @@ module btp_sram_sp #(
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic macro_clk;
 
-        btp_clock_gate u_gate (
+        btp_clock_gate #(
+            .MACRO_DRIVE(1'b1)
+        ) u_gate (
             .clk      (clk),
             .enable   (row_en),
             .gated_clk(macro_clk)
