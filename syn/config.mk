@@ -79,9 +79,17 @@ export CORE_UTILIZATION        ?= 40
 endif
 export PLACE_DENSITY           ?= 0.55
 
+# In the units with macros, the wire from each gate to its macro clock pin and
+# the paths from the ports into the gate enables change most from placement to
+# global route, so timing is repaired again after global routing there.
+ifneq ($(filter peak history readout,$(BTP_UNIT)),)
+export SKIP_INCREMENTAL_REPAIR  = 0
+endif
+
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
 # after extraction. Repair after global routing is skipped because it can end
-# detailed routing in DRT-9419 after a badly missed clock. Both corners are
+# detailed routing in DRT-9419 after a badly missed clock, except in the units
+# with macros above. Both corners are
 # timed again on the routed netlist.
 export HOLD_SLACK_MARGIN       ?= 20
 export SKIP_INCREMENTAL_REPAIR ?= 1
