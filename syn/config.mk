@@ -89,7 +89,6 @@ endif
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
 # after extraction. Repair after global routing is skipped because it can end
 # detailed routing in DRT-9419 after a badly missed clock, except in the units
-# with macros above. Both corners are
-# timed again on the routed netlist.
+# with macros above. Both corners are timed again on the routed netlist.
 export HOLD_SLACK_MARGIN       ?= 20
 export SKIP_INCREMENTAL_REPAIR ?= 1
