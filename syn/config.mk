@@ -74,6 +74,11 @@ endif
 ifeq ($(BTP_UNIT),ctrl_apb)
 export DIE_AREA                 = 0 0 80 80
 export CORE_AREA                = 1.08 1.08 78.92 78.92
+# The FIR feed takes the coefficients of both banks of every channel, 12,738
+# pins in all, so its die is sized for them in the same way
+else ifeq ($(BTP_UNIT),fir_feed)
+export DIE_AREA                 = 0 0 360 360
+export CORE_AREA                = 1.08 1.08 358.92 358.92
 else
 export CORE_UTILIZATION        ?= 40
 endif
