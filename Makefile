@@ -393,7 +393,7 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 	mv $@.part $@
 
 power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)
-	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
+	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD) POWER_RUNS="$(POWER_RUNS)"
 
 clean:
 	rm -rf $(BUILD_DIR)

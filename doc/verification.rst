@@ -725,8 +725,11 @@ its edge a few delta cycles after the ungated clock, so with zero-delay flops
 it would sample a write enable that has already changed. The macro models stop
 an Icarus run in which an input switches in the time step of its clock edge.
 OpenSTA reads the activity of each run and fails the run when fewer than 95 %
-of flop outputs are annotated from it. The ratio script fails on a missing
-report section or an unparsed line.
+of flop outputs are annotated from it. The list of runs is set once, in
+``POWER_RUNS`` of the top-level Makefile, which passes it to the synthesis
+Makefile and to the ratio script. The script fails when the list lacks the
+enabled or the masked run, and on a missing report, report section or an
+unparsed line.
 
 The report adds the power of every register and clock gate, summed over bit
 and generate indices, so the rows that still burn with channels masked can be

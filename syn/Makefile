@@ -48,19 +48,19 @@ timing:
 	@cat $(WORK)/cells.rpt
 
 # Activity comes from replays of the power test on this netlist, on the same
-# input, with all channels enabled, with the channels above the first quarter
-# masked, and with one channel in four enabled.
+# input, one for each channel mask of POWER_RUNS. The list is set in the
+# top-level Makefile only, which passes it down.
 POWER_DIR  = $(WORK)/power
-POWER_RUNS = enabled masked scattered
 
 power:
+	@test -n "$(POWER_RUNS)" || (echo "POWER_RUNS must come from the top-level Makefile"; exit 1)
 	@mkdir -p $(POWER_DIR)
 	for run in $(POWER_RUNS); do \
 	  BTP_LIBS="$(SLOW_LIBS)" BTP_NETLIST=$(NETLIST) BTP_SDC=$(abspath constraint.sdc) \
 	    BTP_ACTIVITY=$(POWER_DIR)/$$run.vcd sta -no_init -exit btp_power.tcl > $(POWER_DIR)/$$run.rpt \
 	    || exit 1; \
 	done
-	python3 btp_power_ratio.py $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).rpt)
+	python3 btp_power_ratio.py --runs $(POWER_RUNS) --report-dir $(POWER_DIR)
 
 # -----------------------------------------------------------------------------
 # Layout

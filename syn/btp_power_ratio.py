@@ -3,6 +3,8 @@
 # btp_power_ratio.py : power ratios of the masked runs
 # =============================================================================
 
+import argparse
+import os
 import re
 import sys
 
@@ -17,9 +19,11 @@ SECTIONS = ("Groups", "Units", "Engines", "Macros", "Registers", "End")
 # Rows of the register table printed, largest masked power first
 REGISTER_ROWS = 40
 
-# Reports in the order given. The masked run is the target, the scattered run
-# is printed for information.
-RUNS = ("enabled", "masked", "scattered")
+# The runs come from the top-level Makefile. Every ratio is taken against the
+# enabled run, the masked run is the target and any other run is printed for
+# information.
+REFERENCE_RUN = "enabled"
+TARGET_RUN = "masked"
 TARGET_PERCENT = 40.0
 
 # Lines that carry no figure: table heads, rules and blank lines
@@ -115,21 +119,43 @@ def ratio(on, off):
 
 
 def row(name, values):
-    on, masked, scattered = values
-    print(f"{name:32} {on:12.4e} {masked:12.4e} {scattered:12.4e} {ratio(on, masked)} "
-          f"{ratio(on, scattered)}")
+    on = values[0]
+    figures = " ".join(f"{value:12.4e}" for value in values)
+    ratios = " ".join(f"{ratio(on, value):>9}" for value in values[1:])
+    print(f"{name:32} {figures} {ratios}")
+
+
+def parse_arguments():
+    parser = argparse.ArgumentParser(description="Power ratios of the masked runs")
+    parser.add_argument("--runs", nargs="+", required=True,
+                        help="run names, each with a report RUN.rpt in the report folder")
+    parser.add_argument("--report-dir", required=True)
+    args = parser.parse_args()
+    if len(set(args.runs)) != len(args.runs):
+        raise SystemExit(f"a run is named twice: {' '.join(args.runs)}")
+    for name in (REFERENCE_RUN, TARGET_RUN):
+        if name not in args.runs:
+            raise SystemExit(f"the runs {' '.join(args.runs)} lack the {name} run")
+    return args
 
 
 def main():
-    if len(sys.argv) != len(RUNS) + 1:
-        raise SystemExit("usage: btp_power_ratio.py ENABLED_REPORT MASKED_REPORT SCATTERED_REPORT")
-    reports = [read_report(path) for path in sys.argv[1:]]
+    args = parse_arguments()
+
+    # Reference first, then the target, then the others in the order given
+    runs = [REFERENCE_RUN, TARGET_RUN]
+    runs += [name for name in args.runs if name not in runs]
+    paths = [os.path.join(args.report_dir, f"{name}.rpt") for name in runs]
+    missing = [path for path in paths if not os.path.isfile(path)]
+    if missing:
+        raise SystemExit(f"power report missing: {' '.join(missing)}")
+    reports = [read_report(path) for path in paths]
     enabled = reports[0]
     for kind in ("units", "engines", "macros", "registers"):
         if any(set(report[kind]) != set(enabled[kind]) for report in reports[1:]):
             raise SystemExit(f"the reports list different {kind}")
 
-    for name, report in zip(RUNS, reports):
+    for name, report in zip(runs, reports):
         nets, flops = report["counts"]["nets"], report["counts"]["flop outputs"]
         print(f"{name:9} annotated: {nets[0]} of {nets[1]} cell outputs "
               f"({100.0 * nets[0] / nets[1]:.1f} %), {flops[0]} of {flops[1]} flop outputs "
@@ -139,8 +165,9 @@ def main():
     def each(kind, name):
         return [report[kind][name] for report in reports]
 
-    print(f"\n{'dynamic power':32} {'enabled W':>12} {'masked W':>12} {'scattered W':>12} "
-          f"{'masked':>8} {'scattered':>9}")
+    heads = " ".join(f"{name + ' W':>12}" for name in runs)
+    ratio_heads = " ".join(f"{name:>9}" for name in runs[1:])
+    print(f"\n{'dynamic power':32} {heads} {ratio_heads}")
     for name in GROUPS[:-1]:
         row(f"group {name}", [report["groups"][name][0] for report in reports])
     for name in sorted(enabled["units"], key=enabled["units"].get, reverse=True):
@@ -155,15 +182,15 @@ def main():
     row(f"RAM macros ({len(enabled['macros'])})",
         [sum(report["macros"].values()) for report in reports])
 
-    # Registers and clock gates
+    # Registers and clock gates, largest in the target run first
     masked = reports[1]
-    print(f"\n{'enabled W':>12} {'masked W':>12} {'scattered W':>12} {'masked':>8} "
-          f"{'scattered':>9}  register or clock gate")
+    print(f"\n{heads} {ratio_heads}  register or clock gate")
     by_masked = sorted(masked["registers"], key=masked["registers"].get, reverse=True)
     for name in by_masked[:REGISTER_ROWS]:
-        on, off, scattered = each("registers", name)
-        print(f"{on:12.4e} {off:12.4e} {scattered:12.4e} {ratio(on, off)} "
-              f"{ratio(on, scattered)}  {name}")
+        values = each("registers", name)
+        figures = " ".join(f"{value:12.4e}" for value in values)
+        ratios = " ".join(f"{ratio(values[0], value):>9}" for value in values[1:])
+        print(f"{figures} {ratios}  {name}")
     for kind in ("flops", "gates"):
         names = [name for name in enabled["registers"] if name.startswith(kind + ":")]
         row(f"all {kind} ({len(names)} rows)",
@@ -172,14 +199,14 @@ def main():
     # Totals
     totals = [report["groups"]["Total"][0] for report in reports]
     leakage = [report["groups"]["Total"][1] for report in reports]
-    print(f"\ndynamic power, all channels enabled: {totals[0]:.6g} W")
-    print(f"dynamic power, first quarter of the channels enabled (masked): {totals[1]:.6g} W")
-    print(f"dynamic power, one channel in four enabled (scattered): {totals[2]:.6g} W")
-    print(f"leakage: {leakage[0]:.6g} W, {leakage[1]:.6g} W and {leakage[2]:.6g} W")
+    print()
+    for name, total, leak in zip(runs, totals, leakage):
+        print(f"{name:9} dynamic power {total:.6g} W, leakage {leak:.6g} W")
     print(f"POWER_RATIO {100.0 * totals[1] / totals[0]:.1f} % "
-          f"(masked / enabled, target below {TARGET_PERCENT:.0f} %)")
-    print(f"SCATTERED_RATIO {100.0 * totals[2] / totals[0]:.1f} % "
-          f"(scattered / enabled, for information, not the target)")
+          f"({TARGET_RUN} / {REFERENCE_RUN}, target below {TARGET_PERCENT:.0f} %)")
+    for name, total in zip(runs[2:], totals[2:]):
+        print(f"{name.upper()}_RATIO {100.0 * total / totals[0]:.1f} % "
+              f"({name} / {REFERENCE_RUN}, for information, not the target)")
     return 0
 
 
