@@ -571,8 +571,13 @@ build's bound is not proved.
 
 The harnesses cut the data paths. The readout proofs leave out the history and
 the samples, the framer proofs the energy values, and the FIR proofs the
-sample windows. In the APB harness the memories return zero data, and Yosys
-removes the RAM contents of the test memory because no property reads them.
+sample windows. The FIR script cuts the window outputs of the feed
+(``window_sample`` and ``window_sat``) before ``prep``, because ``prep``
+removes the windows of the ``served`` task, which no property reads, and a
+cut that selects nothing would pass unnoticed. The script fails unless the
+cut selects both wires, and again if a window cell is left after ``prep``.
+In the APB harness the memories return zero data, and Yosys removes the RAM
+contents of the test memory because no property reads them.
 The copy bound of 14 crossings assumes that crossing a + 1 is recorded. The
 48-crossing bound of the large build is checked in simulation only.
 
