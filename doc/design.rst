@@ -564,6 +564,10 @@ freeze enable set, or a trigger pulse, freezes a history. A trigger pulse is
 high in the cycle after the APB write and belongs to the crossing in the
 ingress input register in that cycle. The history then records crossing
 ``a + 1`` and stops, and sets its frozen status when the last write is done.
+A spy unfreeze pulse, in the cycle after the APB write, sets ``resume_q`` if
+the history is frozen, and capture starts at the next schedule cycle 0 on
+``energy_if`` (``x`` = 14 of a crossing), so the first crossing recorded is
+the first whose ``x`` = 14 comes at least two cycles after the access cycle.
 The raw unfreeze waits until ``events_copied`` reaches the value
 ``events_accepted`` had at the request, then clears the map.
 

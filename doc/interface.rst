@@ -503,11 +503,12 @@ writing, so the triggering accept's own event is always recorded whole. A
 trigger while frozen has no effect.
 
 Software unfreezes each history through ``FREEZE_CMD``. The spy history starts
-recording again with the next crossing. The unfreeze of the raw history is held
-pending, with recording stopped and the map kept, until every event accepted
-before the request has been copied. Then the map is cleared and recording
-starts again with the next crossing. ``STATUS.RAW_FROZEN`` stays set while the
-unfreeze is pending. ``rst_n`` unfreezes both histories.
+recording again with a whole crossing, chosen by the access cycle of the
+request. The unfreeze of the raw history is held pending, with recording
+stopped and the map kept, until every event accepted before the request has
+been copied. Then the map is cleared and recording starts again with the next
+crossing. ``STATUS.RAW_FROZEN`` stays set while the unfreeze is pending.
+``rst_n`` unfreezes both histories.
 
 ``STATUS.RAW_FROZEN`` is set from cycle ``T(a+1) + BEATS + 2``, when the last
 beat of crossing ``a + 1`` has been written, and ``STATUS.SPY_FROZEN`` from
@@ -515,9 +516,23 @@ cycle ``T(a+1) + 26``, when its last spy word has been written. A raw unfreeze
 that needs no wait takes effect with the first crossing ``n`` whose ``T(n)`` is
 at or after the access cycle of the request: crossing ``n`` is recorded, and
 the status is clear from cycle ``T(n) + 2``. A raw unfreeze that waits takes
-effect with the first crossing that starts after the wait ends. The spy history
-resumes with the first crossing whose spy words are written after the request,
-and its status clears then.
+effect with the first crossing that starts after the wait ends.
+
+A spy unfreeze acts only when ``STATUS.SPY_FROZEN`` is set in the cycle after
+its access cycle and no earlier unfreeze is waiting for its crossing. Otherwise
+it has no effect. The spy history resumes with the first crossing ``n`` for
+which ``T(n) + 12`` is at or after the access cycle. When the access cycle is
+``T(m)`` or ``T(m) + 1``, this is crossing ``m - 1``, and otherwise it is the
+crossing ``m`` with ``T(m)`` before the access cycle and ``T(m+1)`` after it.
+Crossing ``n`` and every later crossing are recorded, and no crossing between
+the freeze and ``n`` is. ``STATUS.SPY_FROZEN`` is clear from cycle
+``T(n) + 15``, and a trigger acts again from that cycle on. This holds for a
+software trigger whose access cycle is at or after ``T(n) + 14`` and for an
+accept in crossing ``n + 2`` or later.
+
+The spy history records a crossing whole or not at all. Recording stops after
+the last word of a crossing and starts with the first word of a crossing, so a
+ring position never holds words of two crossings.
 
 APB reads a history only while its status shows it frozen. A read of a
 recording history completes with PSLVERR, and a history read has ``pready``

@@ -115,12 +115,15 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
    * - Spy history: words of masked channels read as zero. A mask that
        masks enabled channels and enables masked ones in the same spy words
        is written while recording and while frozen, and the crossings around
-       each change are read. After an unfreeze at phase 0 and at phase 6 the
-       crossings around the resume are read, the first crossing recorded
-       after it included. The specification does not give the cycle of a
-       crossing's first spy word, so a crossing that starts before the
-       request and ends its spy words after it may read as its own words or
-       as those of the crossing it would replace
+       each change are read. Unfreezes with the access cycle in phases 0, 1,
+       2 and 6 resume with the crossing before (phases 0 and 1) or with
+       their own crossing, and the three crossings on each side of the first
+       one recorded are read. Every word read is compared with the one value
+       of the reference model, and the test fails when a word is left
+       unchecked. The bound assertions ``a_spy_capture_from_first`` and
+       ``a_spy_capture_to_last`` check in every test that a crossing is
+       captured whole, apart from a crossing cut by a re-lock, which is a
+       known issue
      - ``spy_resume``
      - ``cov_spy_mask_swap``, ``cov_spy_read_after_unfreeze``
      -
@@ -594,11 +597,12 @@ that request when this is later than its first access cycle.
 Faults that the checks catch
 ----------------------------
 
-Each bounded-response property and the macro clock check (section Macro
-clocks) was shown able to fail. The faults in the following table are
-deliberate test bugs, applied by hand to a copy of the RTL or of the macro
-model and never to the product, with the result of the proof task or run on
-that copy.
+Each bounded-response property, the macro clock check (section Macro
+clocks), the whole-crossing check of the spy history and the cut check of the
+FIR proofs were shown able to fail. The faults in the following table are
+deliberate test bugs, applied by hand to a copy of the RTL, of the macro
+model or of the FIR proof script and never to the product, with the result of
+the proof task or run on that copy.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -640,6 +644,19 @@ that copy.
    * - ``make netlist-x NETLIST_X_BUILD=small``
      - Macro model: no count line at the end of the run
      - Fails, 0 of 33 macros counted
+   * - ``spy_resume``, small build, seed 1
+     - ``btp_spy_history``: capture resumes in the first cycle with
+       ``resume_q`` and ``active``, not at schedule cycle 0
+     - Fails with 3 reports of ``a_spy_capture_from_first``, 8 spy words
+       and 2 ``STATUS.SPY_FROZEN`` reads against the model, and 3 words of
+       masked channels read non-zero
+   * - FIR tasks of ``make formal`` (``--units fir``)
+     - The cut names a wire that does not exist (``window_samples``)
+     - Both tasks end in an error, the cut having selected one wire of two
+   * - FIR tasks of ``make formal`` (``--units fir``)
+     - The ``cutpoint`` line removed
+     - ``isolation`` ends in an error, a window cell being left after
+       ``prep``. ``served`` passes, because no property reads the windows
 
 ``control test_memory`` passes since a run starts no earlier than three
 cycles after its test pulse. Before that change it failed on the RTL, with a

@@ -16,6 +16,8 @@ package btp_raw_model_pkg;
   localparam int unsigned OVERFLOW_LEAD = 5;
   localparam int unsigned FROZEN_DONE = BEATS + 2;
   localparam int unsigned SPY_DONE = 26;
+  localparam int unsigned SPY_RESUME_LEAD = 12;
+  localparam int unsigned SPY_RESUME_DONE = 15;
   localparam int unsigned UNFREEZE_DONE = 2;
 
   // The status fields of the raw path are read in the setup cycle, so a read
@@ -23,7 +25,6 @@ package btp_raw_model_pkg;
   localparam int unsigned READ_EARLY = 1;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam int unsigned MAX_RAW_REPORTS = 30;
-  localparam int unsigned SPY_OPEN_DEPTH = 4;
 
   // A slot leaves the readout when the framer takes it, three cycles before
   // frame_start, and is on the lanes until the frame ends. An event is held
@@ -296,7 +297,6 @@ package btp_raw_model_pkg;
     bit                             spy_care    [NUM_CHANNELS];
     bit                             spy_enabled [NUM_CHANNELS];
     bit                             spy_done;
-    btp_raw_xing                    spy_prior;
 
     function new(longint unsigned start, longint number_seq, int unsigned num);
       t0 = start;
@@ -306,7 +306,6 @@ package btp_raw_model_pkg;
       spy_state = REC_NO;
       beats_taken = 0;
       spy_done = 0;
-      spy_prior = null;
       foreach (word[k]) begin
         word[k] = '0;
         written[k] = 0;
@@ -356,7 +355,6 @@ package btp_raw_model_pkg;
     longint unsigned              apb_checked;
     longint unsigned              hist_reads_checked;
     longint unsigned              spy_reads_checked;
-    longint unsigned              spy_reads_open;
 
     // Configuration
     int unsigned                  lookback;
@@ -386,7 +384,10 @@ package btp_raw_model_pkg;
     bit                           spy_stopping;
     longint                       spy_stop_seq;
     bit                           spy_frozen;
+    longint unsigned              spy_frozen_at;
     bit                           spy_resuming;
+    longint                       spy_resume_seq;
+    longint unsigned              spy_recording_from;
 
     // Raw ring seen over APB
     logic            [BEAT_W-1:0] ring_word               [HIST_XINGS] [BEATS];
@@ -433,7 +434,6 @@ package btp_raw_model_pkg;
       apb_checked = 0;
       hist_reads_checked = 0;
       spy_reads_checked = 0;
-      spy_reads_open = 0;
       st_raw_frozen = new(0);
       st_spy_frozen = new(0);
       overflow_clear_cycle = 0;
@@ -482,7 +482,10 @@ package btp_raw_model_pkg;
       raw_unfreezing = 0;
       spy_stopping = 0;
       spy_frozen = 0;
+      spy_frozen_at = 0;
       spy_resuming = 0;
+      spy_resume_seq = -1;
+      spy_recording_from = cycle;
       foreach (ring_map[p, k]) begin
         ring_word[p][k] = '0;
         ring_map[p][k]  = 0;
@@ -663,14 +666,12 @@ package btp_raw_model_pkg;
       if (x.spy_state == REC_YES) begin
         spy_ring[spy_pos(x.seq)] = x;
         st_spy_pos.set(t0 + SPY_DONE, {4'd0, 12'(x.number), 9'd0, 7'(spy_pos(x.seq))});
-      end else if (x.spy_state == REC_UNKNOWN) begin
-        spy_ring[spy_pos(x.seq)] = x;
-        st_spy_pos.set(t0 + SPY_DONE, 0, 0);
       end
       if (spy_stopping && x.seq == spy_stop_seq) begin
-        spy_stopping = 0;
-        spy_frozen   = 1;
-        st_spy_frozen.set(t0 + SPY_DONE + READ_EARLY, 1);
+        spy_stopping  = 0;
+        spy_frozen    = 1;
+        spy_frozen_at = t0 + SPY_DONE;
+        st_spy_frozen.set(spy_frozen_at + READ_EARLY, 1);
       end
     endfunction
 
@@ -698,42 +699,38 @@ package btp_raw_model_pkg;
       raw_stop_seq = number_seq + 1;
     endfunction
 
-    local function void trigger_spy(longint number_seq);
-      if (spy_stopping || spy_frozen || number_seq < seq_base - 1) return;
+    // A trigger acts only while the history records, from the cycle after the
+    // first word of the crossing that an unfreeze resumes with.
+    local function void trigger_spy(longint number_seq, longint unsigned pulse);
+      if (spy_stopping || spy_frozen || pulse < spy_recording_from) return;
+      if (number_seq < seq_base - 1) return;
       spy_stopping = 1;
       spy_stop_seq = number_seq + 1;
     endfunction
 
-    // A crossing whose spy words are all written after the request is
-    // recorded, and one written across the request may or may not be. The
-    // status clears somewhere in that span, so it is left open until the
-    // first certain crossing has been written. An open crossing keeps the
-    // crossing it would replace, so a read of its position may give either.
+    // The request acts only when the frozen status is set in the cycle after
+    // its access cycle. Recording resumes with the first crossing whose T(n) +
+    // SPY_RESUME_LEAD is at or after the access cycle, which may have started
+    // already, and every crossing from there on is recorded whole.
     local function void unfreeze_spy(longint unsigned access);
-      if (!spy_frozen) begin
-        if (spy_stopping) report("spy unfreeze before the freeze completed is not modelled");
-        return;
-      end
-      spy_frozen   = 0;
+      if (!spy_frozen || spy_resuming || access + 1 < spy_frozen_at) return;
       spy_resuming = 1;
-      st_spy_frozen.set(access + 1, 1, 0);
-      st_spy_pos.set(access + 1, st_spy_pos.latest(), 0);
       foreach (by_seq[s]) begin
         btp_raw_xing x;
         x = by_seq[s];
-        if (x.seq < seq_base || x.spy_state != REC_NO || x.t0 >= access) continue;
-        if (x.t0 + SPY_DONE <= access) continue;
-        x.spy_state = REC_UNKNOWN;
-        x.spy_prior = spy_ring[spy_pos(x.seq)];
-        if (x.spy_done) spy_ring[spy_pos(x.seq)] = x;
+        if (x.seq < seq_base || x.t0 > access || x.t0 + SPY_RESUME_LEAD < access) continue;
+        resume_spy(x);
       end
-      if (current != null && current.t0 == access) resume_spy(current);
     endfunction
 
     local function void resume_spy(btp_raw_xing x);
-      x.spy_state  = REC_YES;
+      x.spy_state = REC_YES;
+      if (!spy_resuming) return;
       spy_resuming = 0;
-      st_spy_frozen.set(x.t0 + SPY_DONE + READ_EARLY, 0);
+      spy_frozen = 0;
+      spy_resume_seq = x.seq;
+      spy_recording_from = x.t0 + SPY_RESUME_DONE;
+      st_spy_frozen.set(spy_recording_from + READ_EARLY, 0);
       if (trace) $display("RAW TRACE: spy resumes with crossing seq %0d", x.seq);
     endfunction
 
@@ -857,7 +854,7 @@ package btp_raw_model_pkg;
       next_event_num = (next_event_num + 1) % (1 << EVENT_NUM_W);
       st_event_num.set(cycle, next_event_num);
       if (freeze_raw_on_accept) trigger_raw(current.seq);
-      if (freeze_spy_on_accept) trigger_spy(current.seq);
+      if (freeze_spy_on_accept) trigger_spy(current.seq, cycle + 1);
     endfunction
 
     // Events whose header slot is not yet sent are dropped. The take of a
@@ -1208,7 +1205,6 @@ package btp_raw_model_pkg;
       logic [31:0] expected;
       logic [31:0] care;
       expect_e expected_error;
-      logic [31:0] alternatives[$];
       longint unsigned first;
       bit check_range;
       longint unsigned low;
@@ -1275,7 +1271,7 @@ package btp_raw_model_pkg;
                   target
               );
             if (in.apb_wdata[0]) trigger_raw(target);
-            if (in.apb_wdata[1]) trigger_spy(target);
+            if (in.apb_wdata[1]) trigger_spy(target, cycle + 1);
             if (in.apb_wdata[2]) unfreeze_raw(cycle);
             if (in.apb_wdata[3]) unfreeze_spy(cycle);
           end
@@ -1322,8 +1318,7 @@ package btp_raw_model_pkg;
           if (cycle > cuts.deadline(first, addr))
             report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
           if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
-          else if (addr < A_SPY_END)
-            spy_read(first, cycle, addr, expected, care, expected_error, alternatives);
+          else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
           else expected_error = EXPECT_1;
         end
       endcase
@@ -1342,21 +1337,8 @@ package btp_raw_model_pkg;
           report($sformatf("OVERFLOW_COUNT read %0d, expected %0d to %0d", in.apb_rdata, low, high
                  ));
       end else if (((in.apb_rdata ^ expected) & care) !== '0) begin
-        bit matched;
-        matched = 0;
-        foreach (alternatives[i]) if (((in.apb_rdata ^ alternatives[i]) & care) === '0) matched = 1;
-        if (alternatives.size() == 0)
-          report($sformatf(
-                 "APB read %h: %h, expected %h, care %h", addr, in.apb_rdata, expected, care));
-        else if (!matched)
-          report($sformatf(
-                 "APB read %h: %h, expected %h or one of %p, care %h",
-                 addr,
-                 in.apb_rdata,
-                 expected,
-                 alternatives,
-                 care
-                 ));
+        report($sformatf("APB read %h: %h, expected %h, care %h", addr, in.apb_rdata, expected, care
+               ));
       end
     endfunction
 
@@ -1426,13 +1408,11 @@ package btp_raw_model_pkg;
       if (!ring_care[p][k]) care = '0;
     endfunction
 
-    // Spy history window: h = 0 scaled outputs, h = 1 energy. A position
-    // whose crossing is open may read as that crossing or as any crossing it
-    // would have replaced, so those are returned as alternatives.
+    // Spy history window: h = 0 scaled outputs, h = 1 energy. A position not
+    // written since rst_n reads as zero, because rst_n clears the map.
     local function void spy_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
                                  output logic [31:0] expected, output logic [31:0] care,
-                                 output expect_e expected_error,
-                                 output logic [31:0] alternatives[$]);
+                                 output expect_e expected_error);
       int unsigned offset;
       int unsigned p;
       int unsigned c;
@@ -1445,7 +1425,6 @@ package btp_raw_model_pkg;
       h = (offset % 8) / 4;
       expected = '0;
       care = '1;
-      alternatives.delete();
       if (c >= NUM_CHANNELS) begin
         expected_error = EXPECT_1;
         return;
@@ -1458,46 +1437,12 @@ package btp_raw_model_pkg;
       expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
       if (frozen == 0) return;
       x = spy_ring[p];
-      if (!spy_word(x, c, h, expected, care)) begin
-        care = '0;
-        return;
+      if (x != null && x.seq >= seq_base) begin
+        if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
+        else expected = {24'd0, x.spy_energy[c]};
+        if (!x.spy_care[c]) care = '0;
       end
-      if (x != null && x.spy_state == REC_UNKNOWN) begin
-        for (int depth = 0; depth < SPY_OPEN_DEPTH; depth++) begin
-          logic [31:0] value;
-          logic [31:0] value_care;
-          x = x.spy_prior;
-          if (!spy_word(x, c, h, value, value_care) || value_care != care) begin
-            care = '0;
-            alternatives.delete();
-            return;
-          end
-          alternatives.push_back(value);
-          if (x == null || x.spy_state != REC_UNKNOWN) break;
-        end
-        if (x != null && x.spy_state == REC_UNKNOWN) begin
-          care = '0;
-          alternatives.delete();
-          return;
-        end
-        spy_reads_open++;
-      end else begin
-        spy_reads_checked++;
-      end
-    endfunction
-
-    // Word of the crossing held at a ring position. A position not written
-    // since rst_n reads as zero, because rst_n clears the map.
-    local function bit spy_word(btp_raw_xing x, int unsigned c, int unsigned h,
-                                output logic [31:0] value, output logic [31:0] care);
-      value = '0;
-      care  = '1;
-      if (x == null || x.seq < seq_base) return 1;
-      if (!x.spy_done || x.spy_state == REC_NO) return 0;
-      if (h == 0) value = {x.spy_odd[c], x.spy_even[c]};
-      else value = {24'd0, x.spy_energy[c]};
-      if (!x.spy_care[c]) care = '0;
-      return 1;
+      if (care == '1) spy_reads_checked++;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1509,6 +1454,11 @@ package btp_raw_model_pkg;
 
     function bit spy_is_frozen();
       return spy_frozen;
+    endfunction
+
+    // First crossing recorded after the last unfreeze, -1 before any
+    function longint spy_resumed_with();
+      return spy_resume_seq;
     endfunction
 
     // Crossing held at a spy ring position, null when none was recorded there

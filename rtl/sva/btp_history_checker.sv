@@ -12,6 +12,7 @@ module btp_history_checker
     input logic                  clk,
     input logic                  rst_n,
     input logic [   PHASE_W-1:0] timing_phase,
+    input logic                  timing_relock,
     input logic                  read_req,
     input logic                  read_valid,
     input logic [XING_SEQ_W-1:0] current_seq,
@@ -37,6 +38,7 @@ module btp_history_checker
 
     // Spy writes
     input logic                                  spy_capture,
+    input logic [     SCHED_W-1:0]               spy_sched,
     input logic                                  spy_write,
     input logic [ENERGY_PORTS-1:0]               spy_we,
     input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
@@ -54,6 +56,7 @@ module btp_history_checker
   localparam int unsigned ACK_BOUND = 12;
   localparam int unsigned WAIT_W = 5;
   localparam int unsigned SETTLE = HIST_READ_LAT;
+  localparam logic [SCHED_W-1:0] LAST_SCHED = SCHED_W'(SCHED_CYCLES - 1);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -118,6 +121,37 @@ module btp_history_checker
 
   a_spy_frozen_held :
   assert property (spy_frozen && !spy_release_q |=> spy_frozen);
+
+  a_no_spy_write_frozen :
+  assert property (spy_write |-> !spy_frozen);
+
+  // A crossing is captured whole or not at all, from schedule cycle 0 to the
+  // last one, so a freeze or an unfreeze never splits one.
+  //
+  // A re-lock cuts the schedule of the crossing it meets, and the spy history
+  // keeps the words captured before the cut, which is a known issue. The end
+  // check is waived in the cycle of timing.relock, the first cycle without the
+  // cut crossing's next word.
+  logic               spy_capture_q;
+  logic [SCHED_W-1:0] spy_sched_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_capture_q <= 1'b0;
+      spy_sched_q   <= '0;
+    end else begin
+      spy_capture_q <= spy_capture;
+      spy_sched_q   <= spy_sched;
+    end
+  end
+
+  a_spy_capture_from_first :
+  assert property (spy_capture && (spy_sched != '0) |->
+                   spy_capture_q && (spy_sched_q == spy_sched - 1'b1));
+
+  a_spy_capture_to_last :
+  assert property (spy_capture_q && (spy_sched_q != LAST_SCHED) |->
+                   (spy_capture && (spy_sched == spy_sched_q + 1'b1)) || timing_relock);
 
   // ---------------------------------------------------------------------------
   // Spy words
@@ -294,6 +328,7 @@ bind btp_history btp_history_checker u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .timing_phase  (timing.phase),
+    .timing_relock (timing.relock),
     .read_req      (hist.read_req),
     .read_valid    (hist.read_valid),
     .current_seq   (hist.current_seq),
@@ -317,6 +352,7 @@ bind btp_history btp_history_checker u_checker (
     .spy_req       (spy_access.req),
     .spy_ack       (spy_access.ack),
     .spy_capture   (u_spy.capture),
+    .spy_sched     (spy.sched),
     .spy_write     (u_spy.write_q),
     .spy_we        (spy.we),
     .spy_energy    (spy.energy),

@@ -19,9 +19,13 @@ localparam int unsigned SPY_CHANGE_AFTER = 3;
 localparam int unsigned SPY_RESUME_BEFORE = 3;
 localparam int unsigned SPY_RESUME_AFTER = 3;
 
+// An unfreeze whose access cycle is in phase 0 or 1 resumes with the crossing
+// before, from phase 2 on with its own crossing.
+localparam int unsigned SPY_LAST_EARLY_PHASE = 1;
+localparam int unsigned SPY_RESUME_PHASES[3] = '{1, 2, 6};
+
 longint unsigned spy_planned;
 longint unsigned spy_masked_words;
-longint unsigned spy_open_words;
 longint unsigned spy_exact_words;
 longint unsigned spy_nonzero_words;
 
@@ -67,14 +71,30 @@ task automatic spy_freeze_wait();
   expect_true(model.raw.spy_is_frozen(), "model spy history not frozen");
 endtask
 
+// Unfreeze with the access cycle at `phase`. Returns the crossing that the
+// model resumes with, after checking it against the phase rule.
+task automatic spy_unfreeze_at(int unsigned phase, output longint resumed_seq);
+  longint access_seq;
+  longint expected_seq;
+  wait_phase((phase + PHASES - 2) % PHASES);
+  freeze_command(FREEZE_UNFREEZE_SPY);
+  access_seq   = model.raw.seq;
+  expected_seq = (phase <= SPY_LAST_EARLY_PHASE) ? access_seq - 1 : access_seq;
+  resumed_seq  = model.raw.spy_resumed_with();
+  $display("spy_resume: unfreeze at phase %0d, crossing seq %0d, resumed with seq %0d", phase_of(
+           apb.last_access_cycle), access_seq, resumed_seq);
+  expect_true(phase_of(apb.last_access_cycle) == phase, "unfreeze missed its phase");
+  expect_true(resumed_seq == expected_seq, $sformatf(
+              "model resumed with seq %0d, not %0d", resumed_seq, expected_seq));
+  wait_status_bit(RAW_ST_SPY_FROZEN, 0, 6, "spy unfreeze");
+endtask
+
 // Both words of every channel at the positions of crossings first_seq to
-// last_seq, sorted by what the model holds there
+// last_seq, each checked by the model against one expected value
 task automatic spy_read_crossings(longint first_seq, longint last_seq, string what);
   longint unsigned before_exact;
-  longint unsigned before_open;
   int unsigned planned;
   before_exact = model.raw.spy_reads_checked;
-  before_open = model.raw.spy_reads_open;
   planned = 0;
   for (longint s = first_seq; s <= last_seq; s++) begin
     int unsigned p;
@@ -102,10 +122,8 @@ task automatic spy_read_crossings(longint first_seq, longint last_seq, string wh
   end
   spy_planned += planned;
   spy_exact_words += model.raw.spy_reads_checked - before_exact;
-  spy_open_words += model.raw.spy_reads_open - before_open;
-  $display("spy_resume: %s, crossings seq %0d to %0d: %0d words read, %0d exact, %0d open", what,
-           first_seq, last_seq, planned, model.raw.spy_reads_checked - before_exact,
-           model.raw.spy_reads_open - before_open);
+  $display("spy_resume: %s, crossings seq %0d to %0d: %0d words read, %0d checked", what,
+           first_seq, last_seq, planned, model.raw.spy_reads_checked - before_exact);
 endtask
 
 task automatic test_spy_resume();
@@ -116,7 +134,6 @@ task automatic test_spy_resume();
 
   spy_planned = 0;
   spy_masked_words = 0;
-  spy_open_words = 0;
   spy_exact_words = 0;
   spy_nonzero_words = 0;
 
@@ -159,13 +176,7 @@ task automatic test_spy_resume();
   // Mask changed while frozen, unfreeze with the access cycle on a crossing start
   spy_mask_at(SPY_PATTERN_C, 5, change_seq);
   wait_crossings(3);
-  wait_phase(PHASES - 2);
-  freeze_command(FREEZE_UNFREEZE_SPY);
-  resume_seq = model.raw.seq;
-  $display("spy_resume: unfreeze at phase %0d, crossing seq %0d", phase_of(apb.last_access_cycle),
-           resume_seq);
-  expect_true(phase_of(apb.last_access_cycle) == 0, "first unfreeze missed phase 0");
-  wait_status_bit(RAW_ST_SPY_FROZEN, 0, 6, "spy unfreeze");
+  spy_unfreeze_at(0, resume_seq);
 
   // Recording again, a change, then a freeze on an accept
   wait_crossings(6);
@@ -180,26 +191,21 @@ task automatic test_spy_resume();
   spy_read_crossings(change_seq - 1, change_seq + 1, "mask change after the resume");
   spy_read_crossings(stop_seq - 1, stop_seq, "accept freeze");
 
-  // Second resume, access cycle in the middle of a crossing, no mask change
-  wait_phase(4);
-  freeze_command(FREEZE_UNFREEZE_SPY);
-  resume_seq = model.raw.seq;
-  $display("spy_resume: unfreeze at phase %0d, crossing seq %0d", phase_of(apb.last_access_cycle),
-           resume_seq);
-  expect_true(phase_of(apb.last_access_cycle) == 6, "second unfreeze missed phase 6");
-  wait_crossings(8);
-  freeze_command(FREEZE_TRIGGER_SPY);
-  spy_freeze_wait();
-  spy_read_crossings(resume_seq - SPY_RESUME_BEFORE, resume_seq + SPY_RESUME_AFTER,
-                     "second resume");
+  // Resumes on both sides of the phase rule and mid-crossing, no mask change
+  foreach (SPY_RESUME_PHASES[i]) begin
+    spy_unfreeze_at(SPY_RESUME_PHASES[i], resume_seq);
+    wait_crossings(8);
+    freeze_command(FREEZE_TRIGGER_SPY);
+    spy_freeze_wait();
+    spy_read_crossings(resume_seq - SPY_RESUME_BEFORE, resume_seq + SPY_RESUME_AFTER, $sformatf(
+                       "resume at phase %0d", SPY_RESUME_PHASES[i]));
+  end
   raw_drain();
 
-  $display("STATS spy words planned=%0d exact=%0d open=%0d masked=%0d nonzero=%0d", spy_planned,
-           spy_exact_words, spy_open_words, spy_masked_words, spy_nonzero_words);
-  expect_true(
-      spy_exact_words + spy_open_words >= spy_planned, $sformatf(
-      "%0d spy words planned, only %0d checked", spy_planned, spy_exact_words + spy_open_words));
+  $display("STATS spy words planned=%0d checked=%0d masked=%0d nonzero=%0d", spy_planned,
+           spy_exact_words, spy_masked_words, spy_nonzero_words);
+  expect_true(spy_exact_words == spy_planned, $sformatf(
+              "%0d spy words planned, %0d checked", spy_planned, spy_exact_words));
   expect_true(spy_masked_words > 0, "no spy word of a masked channel was read");
   expect_true(spy_nonzero_words > 0, "no non-zero spy word was read");
-  expect_true(spy_open_words > 0, "no spy word around an unfreeze was read");
 endtask
