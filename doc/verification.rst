@@ -44,40 +44,75 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``smoke``, ``resets``, every test
      -
      -
-   * - Input errors
-     - ``errors``
+   * - Input errors: the four kinds, one count per cycle
+     - ``errors``, ``beat_gaps``
+     -
+     -
+   * - Input errors: a missing beat is processed as zeros, in the energies
+       and in the raw history
+     - ``beat_gaps``
      -
      -
    * - Timing commands, command errors, phase-0 rule
-     - ``errors``, ``bcr``
+     - ``errors``, ``bcr``, ``resync_phases``
+     -
+     -
+   * - Timing commands before the lock are ignored and not counted
+     - ``lock_numbers``
      -
      -
    * - Crossing counter, BCR offset, orbit wrap, misalignment
-     - ``bcr``
+     - ``bcr``, ``lock_numbers``
      - ``cov_misaligned_bcr``
      - 6
+   * - Crossing counter: a BCR with the locking strobe, numbers above
+       ``ORBIT_LEN`` - 1 running to 4095 and wrapping to 0
+     - ``lock_numbers``
+     -
+     -
    * - Resync, aligned and after strobe drift
-     - ``resync``, ``resync_phases``, ``raw_resync``
+     - ``resync``, ``resync_phases``, ``raw_resync``, ``raw_resync_shift``
      - ``cg_resync_phase``
      - 4, 11
    * - Sample conditioning: pedestal, phase select, delay
-     - ``numpy``, ``pulses``, ``masks``, ``random``
+     - ``numpy``, ``pulses``, ``masks``, ``random``, ``config_timing``
+     -
+     -
+   * - Sample conditioning at the ends of the range: raw 0 below a pedestal
+       of 4095, raw 4094 with a pedestal of 0
+     - ``extremes``
      -
      -
    * - FIR filter and engine schedule
-     - ``fir_unit``, ``numpy``, ``consecutive``
+     - ``fir_unit``, ``numpy``, ``consecutive``, ``extremes``
      -
      - 7
    * - Coefficient banks, swap at the crossing boundary
-     - ``bank_swap``, ``consecutive``, ``numpy``
+     - ``bank_swap``, ``consecutive``, ``numpy``, ``bank_rules``
      - ``cg_swap_phase``
      - 8
+   * - Coefficient banks: a swap request at ``T(n) + 3`` and one after it,
+       ``STATUS.SWAP_PENDING``, the bank and a pending swap kept by
+       ``rst_n`` and cleared by ``presetn``
+     - ``bank_rules``
+     -
+     -
    * - Peak detection, tie rule
-     - ``adjacent``, ``numpy``, ``pulses``, ``smoke``
+     - ``adjacent``, ``numpy``, ``pulses``, ``smoke``, ``ties``
      - ``cov_adjacent_pulses``
      -
+   * - Peak detection: unsaturated plateaus of 2 to 5 outputs, starting on
+       either output of a crossing, with either phase selection
+     - ``ties``
+     -
+     -
    * - Energy: clip, scale, calibration LUT
-     - ``numpy``, ``random``, ``apb``
+     - ``numpy``, ``random``, ``apb``, ``extremes``
+     -
+     -
+   * - Energy: address saturated at 1023, ``SCALE`` 15, a fired output with
+       address 0 reads no entry, outputs below zero clip to energy 0
+     - ``extremes``
      -
      -
    * - Saturation override
@@ -105,11 +140,22 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cg_lane_mode``, ``cov_mode_change_in_flight``
      - 5
    * - Raw history, written-word map
-     - ``raw_basic``, ``raw_masks``, ``raw_freeze``
+     - ``raw_basic``, ``raw_masks``, ``raw_freeze``, ``raw_map``
      -
      - 3
+   * - Raw history read over APB: a skipped beat reads as zero over older
+       data, and the map is cleared by an unfreeze and by ``rst_n``
+     - ``raw_map``
+     -
+     -
    * - Spy history
-     - ``raw_freeze``
+     - ``raw_freeze``, ``extremes``, ``raw_map``
+     -
+     -
+   * - Spy history: outputs saturated to 32767 and -32768, the arithmetic
+       shift of a negative output, the map kept by an unfreeze and cleared by
+       ``rst_n``
+     - ``extremes``, ``raw_map``
      -
      -
    * - Spy history: words of masked channels read as zero. A mask that
@@ -125,9 +171,16 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_spy_mask_swap``, ``cov_spy_read_after_unfreeze``
      -
    * - Freeze and unfreeze
-     - ``raw_freeze``
+     - ``raw_freeze``, ``raw_freeze_edges``
      - ``cov_freeze_events_waiting``, ``cov_unfreeze_events_waiting``
      - 2, 14
+   * - Freeze: a software trigger at ``T(n) - 2`` to ``T(n) + 1``, and a raw
+       unfreeze at ``T(n) - 3`` to ``T(n) + 1`` with ``STATUS.RAW_FROZEN``
+       read at ``T(n) + 3``. Fails for an unfreeze at ``T(n) - 1`` and
+       ``T(n)`` (known-issues list)
+     - ``raw_freeze_edges``
+     -
+     -
    * - Events: look-back, sample count, incomplete flag
      - ``raw_basic``, ``raw_masks``, ``readout_unit``
      - ``cg_accept``
@@ -141,7 +194,7 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_mode_change_in_flight``
      - 5
    * - Registers: map, access types, PSLVERR
-     - ``apb``, ``errors``
+     - ``apb``, ``errors``, ``status_clear``
      -
      -
    * - Calibration LUT window: four entries per word, the unmapped rest of
@@ -150,18 +203,42 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      -
      -
    * - Configuration timing
-     - ``masks``, ``lanes``, ``bank_swap``, ``numpy``
+     - ``masks``, ``lanes``, ``bank_swap``, ``config_timing``,
+       ``lock_numbers``
      - ``cg_swap_phase``
      -
+   * - Configuration timing: ``MASK``, ``PEDESTAL``, ``PHASE_SEL``,
+       ``DELAY``, ``SCALE`` and a tap of the active bank written one cycle
+       before, at and after their last applying cycle, for a channel of the
+       first and of the last beat. ``ORBIT_LEN`` and ``BCR_OFFSET`` from
+       ``T(n) - 2`` to ``T(n) + 1``
+     - ``config_timing``, ``lock_numbers``
+     -
+     -
    * - Configuration protection (TMR, scrub)
-     - ``tmr``
+     - ``tmr``, ``tmr_write``
      -
      - 13
+   * - Requests that meet: two swap requests before one boundary, a scrub
+       and a write to one register, a W1C clear and a new event. A write in
+       each cycle of the scrub period is read back. The RC clear of a
+       counter is checked only to read 1 when its access cycle is at or
+       before the event, because the specification gives no counter latency
+     - ``bank_rules``, ``tmr_write``, ``status_clear``
+     -
+     -
    * - Clocks and resets: each reset alone, in traffic, access after it
-     - ``resets``, ``resync_phases``, ``raw_resets``
+     - ``resets``, ``resync_phases``, ``raw_resets``, ``reset_state``
      - ``cov_core_reset_in_traffic``, ``cov_apb_reset_in_traffic``,
        ``cov_apb_reset_in_transfer``, ``cov_access_after_core_reset``,
        ``cov_access_after_apb_reset``
+     -
+   * - Clocks and resets: flags and counters kept by ``presetn`` and cleared
+       by ``rst_n``, LUT and test memory kept by both, the timer unlocked and
+       numbered 0, register access and refused memory access while ``rst_n``
+       is low, commands ignored in it
+     - ``reset_state``
+     -
      -
    * - Clocks and resets: an APB reset of 1 to 3 cycles cuts a test-memory
        write or read, a raw history read or a LUT read from its first access
@@ -210,6 +287,40 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``playback_edges``
      -
      -
+   * - Target: energies within 1 LSB of the NumPy model of the chain, and
+       99 % of shaped pulses above 10 counts in the right crossing, with the
+       misses printed
+     - ``numpy``, ``pulses``
+     -
+     -
+   * - Target: fewer than one overflow in 1,000 accepts at a mean spacing of
+       60 crossings and eight samples, with the frames checked by the model.
+       ``make test`` runs 600 accepts and ``make test-raw-load`` 20,000
+     - ``raw_load``
+     -
+     -
+
+The following rules have no top-level test that checks them.
+
+* A counter stops at its largest value. Reaching it takes 2\ :sup:`32`
+  events, which no simulation of the suite can send.
+* The event number wraps after 65,536 accepts. No test sends that many.
+* The calibration LUT is read only on a peak, masked channels do not toggle,
+  masked FIR slots get zero operands and the histories are clock-gated while
+  frozen. None of these shows at the ports. The gating assertions of section
+  Power run, the FIR proofs of section Formal proofs and the macro clock
+  check of section Macro clocks cover parts of them.
+* A spy word is written with the ``SCALE`` of its crossing. The reference
+  model takes ``SCALE`` for the spy words at the end of the crossing's LUT
+  reads rather than at the cycle of section Configuration timing, so a test
+  must not read the spy words of a crossing whose ``SCALE`` was written
+  during it.
+* The reference model accepts the old value of a LUT entry in a chain read up
+  to four cycles after the ``pready`` of the write that changed it. The
+  interface specification, section Memories, lets a chain read in the
+  crossing of the write see either value but requires the new value after
+  ``pready``, and does not say which rule holds for a chain read in the same
+  crossing after ``pready``.
 
 Cover points
 ============

@@ -165,6 +165,24 @@ function automatic void compare_kept_energies(int unsigned lane = 0);
   end
 endfunction
 
+// Kept frame of the crossing that started in cycle t0, found by its start cycle
+function automatic bit frame_of(longint unsigned t0, int unsigned lane, output btp_frame_t f);
+  foreach (mon.frames[i]) begin
+    if (mon.frames[i].lane == lane && mon.frames[i].cycle == t0 + X_FRAME_BEAT0) begin
+      f = mon.frames[i];
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// Called at any time, returns in phase 1 of crossing n - 1 with T(n) of the next crossing
+task automatic next_crossing_t0(output longint unsigned t0);
+  @(adc.xing_start);
+  wait_cycles(1);
+  t0 = adc.last_t0 + PHASES;
+endtask
+
 // -----------------------------------------------------------------------------
 // Tests
 // -----------------------------------------------------------------------------
@@ -208,6 +226,17 @@ endfunction
 `include "btp_test_raw_edge.svh"
 `include "btp_test_apb_cut.svh"
 `include "btp_test_spy_resume.svh"
+`include "btp_test_lock_numbers.svh"
+`include "btp_test_beat_gaps.svh"
+`include "btp_test_ties.svh"
+`include "btp_test_extremes.svh"
+`include "btp_test_config_timing.svh"
+`include "btp_test_bank_rules.svh"
+`include "btp_test_status_clear.svh"
+`include "btp_test_tmr_write.svh"
+`include "btp_test_reset_state.svh"
+`include "btp_test_raw_map.svh"
+`include "btp_test_raw_freeze_edges.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -244,7 +273,18 @@ string test_names[$] = '{
     "raw_edge",
     "raw_load",
     "apb_cut",
-    "spy_resume"
+    "spy_resume",
+    "lock_numbers",
+    "beat_gaps",
+    "ties",
+    "extremes",
+    "config_timing",
+    "bank_rules",
+    "status_clear",
+    "tmr_write",
+    "reset_state",
+    "raw_map",
+    "raw_freeze_edges"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -287,6 +327,17 @@ task automatic run_test(string name);
     "raw_edge":    fork test_raw_edge(); join
     "apb_cut":     fork test_apb_cut(); join
     "spy_resume":  fork test_spy_resume(); join
+    "lock_numbers": fork test_lock_numbers(); join
+    "beat_gaps":   fork test_beat_gaps(); join
+    "ties":        fork test_ties(); join
+    "extremes":    fork test_extremes(); join
+    "config_timing": fork test_config_timing(); join
+    "bank_rules":  fork test_bank_rules(); join
+    "status_clear": fork test_status_clear(); join
+    "tmr_write":   fork test_tmr_write(); join
+    "reset_state": fork test_reset_state(); join
+    "raw_map":     fork test_raw_map(); join
+    "raw_freeze_edges": fork test_raw_freeze_edges(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
