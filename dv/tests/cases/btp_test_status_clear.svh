@@ -1,5 +1,5 @@
 // =============================================================================
-// btp_test_status_clear.svh : W1C and RC clears next to the events they count
+// btp_test_status_clear.svh : W1C and RC clears meeting the events they count
 // =============================================================================
 
 typedef enum {
