@@ -86,14 +86,11 @@ export PLACE_DENSITY           ?= 0.55
 
 # In the units with macros, the wire from each gate to its macro clock pin and
 # the paths from the ports into the gate enables change most from placement to
-# global route, so timing is repaired again after global routing there. Their
-# macro clocks arrive up to 150 ps later after global route than estimated at
-# clock-tree synthesis, which left hold into wd_in that the repair after global
-# route could no longer mend, so hold is repaired with that margin from the
-# start.
+# global route, so timing is repaired again after global routing there. A hold
+# margin of 150 ps from clock-tree synthesis on, to cover the later macro
+# clocks, ran into the resizer's limit on buffer count.
 ifneq ($(filter peak history readout,$(BTP_UNIT)),)
 export SKIP_INCREMENTAL_REPAIR  = 0
-export HOLD_SLACK_MARGIN        = 150
 endif
 
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
