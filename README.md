@@ -145,10 +145,13 @@ of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
 The default list covers the whole large build, and `make -C syn pnr-size` gives
 the generic-cell count of each unit from Yosys alone, without the flow. Most
 units are placed at 40 % utilization. The framer is spread at 25 %, peak and
-history get 5 um macro halos at 30 %, and the APB slave gets a fixed 80 um die because its
-2,764 pins need 265 um of perimeter. The
-units that completed a layout are given in the following table, with slack in
-ps at the slow (WC) and fast (BC) corners.
+history get 5 um macro halos at 30 %, and the APB slave and the FIR feed get
+fixed dies (80 um and 360 um) because their pins (2,764 and 12,738) need the
+perimeter. A macro clock pin is the only sink of its clock gate, so clock-tree
+synthesis places no buffer after the gate, and the gates of macros use the x4
+cell. In peak, history and readout, timing is repaired again after global
+route. The units that completed a layout are given in the following table,
+with slack in ps at the slow (WC) and fast (BC) corners.
 
 | Unit laid out | Build | Cells | Macros | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Make target |
 |---|---|---|---|---|---|---|---|---|
