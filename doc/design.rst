@@ -568,8 +568,19 @@ A spy unfreeze pulse, in the cycle after the APB write, sets ``resume_q`` if
 the history is frozen, and capture starts at the next schedule cycle 0 on
 ``energy_if`` (``x`` = 14 of a crossing), so the first crossing recorded is
 the first whose ``x`` = 14 comes at least two cycles after the access cycle.
-The raw unfreeze waits until ``events_copied`` reaches the value
-``events_accepted`` had at the request, then clears the map.
+A raw unfreeze pulse, also in the cycle after the APB write, is taken if the
+raw history is frozen. Recording starts again at a stage-A phase 0 (``x = 1``,
+beat 0 in the ingress input register), where ``start_now`` clears the map and
+``frozen_q`` falls one cycle later. The history registers in every cycle a flag
+that ``events_copied`` equals ``events_accepted`` with no accept in that cycle.
+An accept is counted one cycle after its pulse, so the flag at the unfreeze
+pulse is set when every event accepted before the access cycle was copied
+before it. Recording then starts at the first phase 0 at or after the pulse,
+which is crossing ``n`` for an access cycle at or before ``T(n)``. Otherwise
+the request waits until ``events_copied`` reaches the value ``events_accepted``
+had at the pulse, and recording starts at the first phase 0 after that. The
+flag is registered because ``start_now`` enables every map row gate, and the
+pulse reaches ``start_now`` through two gates only.
 
 Readout
 -------

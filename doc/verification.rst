@@ -179,8 +179,12 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - 2, 14
    * - Freeze: a software trigger at ``T(n) - 2`` to ``T(n) + 1``, and a raw
        unfreeze at ``T(n) - 3`` to ``T(n) + 1`` with ``STATUS.RAW_FROZEN``
-       read at ``T(n) + 3``. Fails for an unfreeze at ``T(n) - 1`` and
-       ``T(n)`` (known-issues list)
+       read at ``T(n) + 3`` and crossing ``n`` read back. For each unfreeze
+       cycle, three events reach back to crossing ``n`` in turn: accepted in
+       ``n`` with ``LB`` 0 and ``N`` 4, and in ``n + 1`` with ``LB`` 1 and 2
+       and ``N`` 8. Each must arrive whole, the model must predict every
+       slot, and the incomplete bit it predicts must be set when crossing
+       ``n`` or ``n - 1`` was not recorded
      - ``raw_freeze_edges``
      -
      -
@@ -709,8 +713,8 @@ Faults that the checks catch
 ----------------------------
 
 Each bounded-response property, the macro clock check (section Macro
-clocks), the whole-crossing check of the spy history and the cut check of the
-FIR proofs were shown able to fail. The faults in the following table are
+clocks), the whole-crossing check of the spy history, the raw unfreeze edges
+and the cut check of the FIR proofs were shown able to fail. The faults in the following table are
 deliberate test bugs, applied by hand to a copy of the RTL, of the macro
 model or of the FIR proof script and never to the product, with the result of
 the proof task or run on that copy.
@@ -761,6 +765,16 @@ the proof task or run on that copy.
      - Fails with 3 reports of ``a_spy_capture_from_first``, 8 spy words
        and 2 ``STATUS.SPY_FROZEN`` reads against the model, and 3 words of
        masked channels read non-zero
+   * - ``raw_freeze_edges``, both builds, seed 1
+     - ``btp_raw_history``: ``resume_early`` tied to 0, so an unfreeze with no
+       event waiting starts recording only at a phase 0 two cycles or more
+       after its pulse, as before the early resume was added
+     - Fails with 164 errors (small) and 338 (large), for the unfreezes at
+       ``T(n) - 1`` and ``T(n)`` of all three event shapes.
+       ``STATUS.RAW_FROZEN`` reads 1 at ``T(n) + 3``, crossing ``n`` reads as
+       zero over APB, and each event carries zeros for crossing ``n``, with
+       the incomplete bit set where the model predicts a complete event. The
+       unfreezes at ``T(n) - 3``, ``T(n) - 2`` and ``T(n) + 1`` pass
    * - FIR tasks of ``make formal`` (``--units fir``)
      - The cut names a wire that does not exist (``window_samples``)
      - Both tasks end in an error, the cut having selected one wire of two

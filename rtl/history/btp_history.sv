@@ -80,6 +80,7 @@ module btp_history
       .last_seq       (hist.last_seq),
       .any_recorded   (hist.any_recorded),
       .recording      (hist.recording),
+      .accept         (raw_ctrl.accept),
       .events_accepted(hist.events_accepted),
       .events_copied  (hist.events_copied),
       .freeze         (freeze_raw),

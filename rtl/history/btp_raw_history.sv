@@ -29,6 +29,7 @@ module btp_raw_history
     output logic [   XING_SEQ_W-1:0] last_seq,
     output logic                     any_recorded,
     output logic                     recording,
+    input  logic                     accept,
     input  logic [EVENT_COUNT_W-1:0] events_accepted,
     input  logic [EVENT_COUNT_W-1:0] events_copied,
 
@@ -91,14 +92,21 @@ module btp_raw_history
   logic                     unfreeze_pending_q;
   logic [EVENT_COUNT_W-1:0] copied_target_q;
   logic                     resume_q;
+  logic                     copies_idle_q;
+  logic                     unfreeze_request;
+  logic                     resume_early;
   logic                     start_now;
   logic                     record_now;
   logic                     stop_now;
   logic                     recorded;
 
-  // Recording restarts with beat 0 of the first crossing after the copies
-  assign start_now  = resume_q && xing_start;
-  assign record_now = !frozen_q || start_now;
+  // Recording restarts with beat 0 of the first crossing after the copies. A
+  // request that finds no event waiting can start the crossing whose phase 0
+  // it meets.
+  assign unfreeze_request = unfreeze && frozen_q && !unfreeze_pending_q;
+  assign resume_early     = unfreeze_request && copies_idle_q;
+  assign start_now        = xing_start && (resume_q || resume_early);
+  assign record_now       = !frozen_q || start_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,6 +116,7 @@ module btp_raw_history
       unfreeze_pending_q <= 1'b0;
       copied_target_q    <= '0;
       resume_q           <= 1'b0;
+      copies_idle_q      <= 1'b0;
     end else begin
       if (freeze && !frozen_q && !stop_pending_q) begin
         stop_pending_q <= 1'b1;
@@ -119,12 +128,16 @@ module btp_raw_history
         stop_pending_q <= 1'b0;
       end
 
-      if (unfreeze && frozen_q && !unfreeze_pending_q) begin
+      // The count comparison is registered to keep it off the start path. An
+      // accept is counted one cycle later, so it blocks the early resume.
+      copies_idle_q <= (events_copied == events_accepted) && !accept;
+
+      if (unfreeze_request) begin
         unfreeze_pending_q <= 1'b1;
         copied_target_q    <= events_accepted;
       end
 
-      if (unfreeze_pending_q && (events_copied == copied_target_q)) begin
+      if (resume_early || (unfreeze_pending_q && (events_copied == copied_target_q))) begin
         resume_q <= 1'b1;
       end
 

@@ -91,7 +91,7 @@ module btp_history_checker
   // ---------------------------------------------------------------------------
   // Freeze
   // ---------------------------------------------------------------------------
-  // Frozen status may fall only after an unfreeze request while frozen
+  // Frozen status may fall only with or after an unfreeze request while frozen
   logic raw_release_q;
   logic spy_release_q;
 
@@ -117,7 +117,7 @@ module btp_history_checker
   assert property (raw_write |-> !raw_frozen);
 
   a_raw_frozen_held :
-  assert property (raw_frozen && !raw_release_q |=> raw_frozen);
+  assert property (raw_frozen && !raw_release_q && !unfreeze_raw |=> raw_frozen);
 
   a_spy_frozen_held :
   assert property (spy_frozen && !spy_release_q |=> spy_frozen);
