@@ -502,6 +502,13 @@ most 255 crossings behind ``last_seq`` because older crossings have left the
 ring, and
 ``any_recorded`` tells that ``first_seq`` and ``last_seq`` are valid.
 
+The map write of beat 0 loads the whole row of its position, with the bits of
+the other beats cleared. A crossing that a re-lock cuts after beat ``k``
+therefore leaves beats ``k + 1`` on unmapped, and they read as zero rather than
+as the beats of an older crossing. A cut crossing never updates ``last_seq``,
+but once a later crossing is recorded it lies inside ``first_seq`` to
+``last_seq`` and the copy engine reads it like any other.
+
 APB reads of the raw history use the write phases while it is frozen. Both
 histories use ``btp_sram_sp`` and have their clocks gated in every cycle
 without an access.
@@ -555,6 +562,23 @@ The flags are set by ``rst_n`` because the data register has no reset. Every
 term of a field's gate enable comes from a flop: ``active``, ``we`` and
 ``nonzero`` from the output stage of the peak unit, and ``recording_q``,
 ``resume_q`` and the flag from the spy history.
+
+The ring position of a crossing is taken from ``hist.current_seq`` when its
+schedule cycle 0 arrives, in phase 2 of the next crossing, less one. A
+re-locking strobe 12 or 13 cycles after ``T(n)`` has already started the
+crossing after ``n + 1`` by then, and the input register shows phase 0 or 1,
+so in those phases the history subtracts two.
+
+A re-lock cuts the FIR schedule of a crossing, so the cycle after one of its
+words other than the last comes without ``active``. That cycle is the one of
+``timing.relock``. ``map_cut`` is ``map_write`` with ``slot_sched_q`` below the
+last schedule cycle and ``active`` low, and it clears the whole map row at
+``slot_pos_q``, so the position of the cut crossing reads as zero. The words
+already written stay in the RAM unmapped. The clear needs no register and no
+clock edge beyond the map write of the last word captured, and a cut crossing
+never reaches ``finish_q``, so ``SPY_POS`` does not name it. A freeze waiting
+for a cut crossing stops after the next crossing captured whole, because
+``stop_now`` compares sequence numbers at the last schedule cycle.
 
 Freeze
 ------

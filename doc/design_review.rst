@@ -368,3 +368,49 @@ fix of row 31 was checked for the case of row 32.
        without ``ce_in`` or a missing count.
      - ``make test-asap7``, ``make netlist-x`` and ``make power``, with the
        deliberate test bugs of the test plan
+
+Reading the history RTL against the re-lock rule of the specification found
+the cases of the following table.
+
+.. list-table:: Review of the histories at a re-lock
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 35
+     - A re-lock 5 to 14 cycles after ``T(c)`` cut the FIR schedule of
+       crossing ``c``, and the spy history kept the words of ``c`` captured
+       before the cut at its ring position, beside the words of the crossing
+       recorded there before. ``a_spy_capture_to_last`` waived the cycle of
+       the re-lock.
+     - Serious
+     - The map row of a cut crossing is cleared in the cycle after its last
+       word, so the position reads as zero. A freeze that waits for a cut
+       crossing stops after the next crossing recorded whole, as the
+       specification now states.
+     - ``spy_resume`` (three re-locks), ``a_spy_capture_to_last`` without
+       the waiver, ``a_spy_cut_reads_zero`` and ``a_spy_pos_whole``
+   * - 36
+     - A re-lock that cut the raw beats of a crossing left the map bits of
+       the missing beats from the crossing recorded 256 crossings earlier,
+       so an event that covered the cut crossing delivered samples of that
+       older crossing as its own.
+     - Serious
+     - Beat 0 of a crossing clears the other map bits of its row, so the
+       missing beats read as zero.
+     - ``spy_resume`` (an event over a cut crossing in both builds) and
+       ``a_raw_row_starts_clear``
+   * - 37
+     - A re-locking strobe 12 or 13 cycles after ``T(n)`` starts the
+       crossing after ``n + 1`` before schedule cycle 0 of ``n`` reaches the
+       spy history, which took the ring position from the crossing in the
+       input register less one. The words of ``n`` went to the position of
+       ``n + 1``. The new test found it in the large build.
+     - Moderate
+     - The position lag is one crossing more when schedule cycle 0 arrives
+       in phase 0 or 1.
+     - ``spy_resume`` (re-lock in old-timing phase 1), ``a_spy_start_crossing``

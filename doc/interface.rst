@@ -473,8 +473,9 @@ beat whose channels are all masked is not written.
 
 Each word has a map bit. It is set when the word is written and cleared when
 its beat is skipped because every channel was masked, so a word whose map bit
-is clear reads as zero over APB and in events. ``rst_n`` and an unfreeze clear
-the whole map.
+is clear reads as zero over APB and in events. Beat 0 of a crossing also clears
+the map bits of the other beats at its position. ``rst_n`` and an unfreeze
+clear the whole map.
 
 Spy history
 -----------
@@ -500,7 +501,8 @@ software trigger through ``FREEZE_CMD``, in crossing ``a``. A software trigger
 belongs to the crossing ``n`` with ``T(n)`` at or before its access cycle and
 ``T(n+1)`` after it. A frozen history records crossing ``a + 1`` and then stops
 writing, so the triggering accept's own event is always recorded whole. A
-trigger while frozen has no effect.
+trigger while frozen has no effect. Section Crossings cut by a re-lock gives the
+case of a re-lock that cuts crossing ``a + 1``.
 
 Software unfreezes each history through ``FREEZE_CMD``. The spy history starts
 recording again with a whole crossing, chosen by the access cycle of the
@@ -532,13 +534,55 @@ accept in crossing ``n + 2`` or later.
 
 The spy history records a crossing whole or not at all. Recording stops after
 the last word of a crossing and starts with the first word of a crossing, so a
-ring position never holds words of two crossings.
+ring position never holds words of two crossings. A re-lock is the only event
+that cuts a crossing, and section Crossings cut by a re-lock gives its effect.
 
 APB reads a history only while its status shows it frozen. A read of a
 recording history completes with PSLVERR, and a history read has ``pready``
 high at most 16 cycles after its first access cycle.
 ``RAW_POS`` and ``SPY_POS`` give the ring position and crossing number of the
 last crossing recorded, so software can find a crossing in the ring.
+
+Crossings cut by a re-lock
+--------------------------
+
+A re-locking strobe in cycle ``t`` (section Resync) cuts the crossings of the
+old timing that are still in progress. For a crossing ``n`` that started before
+``t``, the input beats from beat ``t - T(n)`` on are missing when ``t`` is
+before ``T(n) + BEATS``. The FIR schedule of crossing ``n`` runs from
+``T(n) + 5`` to ``T(n) + 15``. A strobe from ``T(n) + 1`` to ``T(n) + 4``
+keeps crossing ``n`` from the FIR engines, and a strobe from ``T(n) + 5`` to
+``T(n) + 14`` cuts its schedule. The effect on the histories is given in the
+following table.
+
+.. table:: Histories at a re-lock
+
+   ==================================  ==================================================
+   Case                                Effect
+   ==================================  ==================================================
+   Raw beats of crossing ``n`` cut     The beats that arrived are recorded. The missing
+                                       beats read as zero over APB and in events, as
+                                       masked beats do. ``RAW_POS`` never names ``n``.
+   Spy schedule of ``n`` cut           ``n`` is not recorded. Its ring position reads as
+                                       zero in every word, and ``SPY_POS`` never names it.
+   ``n`` kept from the FIR engines     ``n`` is not recorded, and its ring position keeps
+                                       the crossing recorded there before.
+   ==================================  ==================================================
+
+An event counts a crossing whose raw beats were cut as recorded when a crossing
+before it has been recorded whole since the last core reset or unfreeze.
+Otherwise the crossing counts as not recorded, its samples are zero and the
+event is incomplete. In both cases the event never delivers samples of an
+older crossing in place of the missing beats.
+
+A freeze whose crossing ``a + 1`` a re-lock keeps from being recorded whole
+does not stop after it. The history goes on to the next crossing that it
+records whole, normally the re-locking crossing, stops after it and sets its
+frozen status as section Freeze gives for ``a + 1``. A spy unfreeze whose crossing ``n`` is cut
+still resumes with ``n``, so ``STATUS.SPY_FROZEN`` is clear from ``T(n) + 15``,
+but ``n`` is not recorded and recording goes on with the crossings after it. If
+``n`` is kept from the FIR engines, the spy history resumes with the
+re-locking crossing instead.
 
 Events
 ------

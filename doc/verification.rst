@@ -122,11 +122,24 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        of the reference model, and the test fails when a word is left
        unchecked. The bound assertions ``a_spy_capture_from_first`` and
        ``a_spy_capture_to_last`` check in every test that a crossing is
-       captured whole, apart from a crossing cut by a re-lock, which is a
-       known issue
+       captured whole unless a re-lock cuts it
      - ``spy_resume``
      - ``cov_spy_mask_swap``, ``cov_spy_read_after_unfreeze``
      -
+   * - Crossings cut by a re-lock: three re-locks, in old-timing phases 1, 6
+       and 3, while both histories record. They cut the spy schedule of a
+       crossing after 8, 2 and 10 words, and the raw beats of a crossing
+       from beat 1 (phase 1, both builds), beat 6 or beat 3 (large build).
+       An event whose first crossing is the raw crossing cut is accepted and
+       checked against the model, and both histories are then frozen and
+       read around the cuts. Every word of a cut spy position and every
+       missing raw beat must read as zero, and every other word is compared
+       with the model. ``a_spy_cut_reads_zero``, ``a_spy_pos_whole``,
+       ``a_spy_start_crossing`` and ``a_raw_row_starts_clear`` check the
+       rule in every test
+     - ``spy_resume``
+     -
+     - 35, 36, 37
    * - Freeze and unfreeze
      - ``raw_freeze``
      - ``cov_freeze_events_waiting``, ``cov_unfreeze_events_waiting``
@@ -598,8 +611,8 @@ Faults that the checks catch
 ----------------------------
 
 Each bounded-response property, the macro clock check (section Macro
-clocks), the whole-crossing check of the spy history and the cut check of the
-FIR proofs were shown able to fail. The faults in the following table are
+clocks), the whole-crossing check of the spy history, the checks of crossings
+cut by a re-lock and the cut check of the FIR proofs were shown able to fail. The faults in the following table are
 deliberate test bugs, applied by hand to a copy of the RTL, of the macro
 model or of the FIR proof script and never to the product, with the result of
 the proof task or run on that copy.
@@ -650,6 +663,16 @@ the proof task or run on that copy.
      - Fails with 3 reports of ``a_spy_capture_from_first``, 8 spy words
        and 2 ``STATUS.SPY_FROZEN`` reads against the model, and 3 words of
        masked channels read non-zero
+   * - ``spy_resume``, small build, seed 1
+     - ``btp_spy_history``: a cut crossing leaves its map row as it is
+       (``map_cut`` out of the row reset), and ``btp_raw_history``: beat 0
+       writes only its own map bit
+     - Stopped at the limit of 1,000 assertion reports, 882 of
+       ``a_raw_row_starts_clear`` and 118 of ``a_spy_cut_reads_zero``. With
+       ``+verilator+noassert`` it fails with 59 errors: 38 APB reads of the
+       cut spy and raw positions against the model, 19 test checks of words
+       that must read as zero (15 spy, 4 raw) and 2 event data slots that
+       carry samples of the older crossing
    * - FIR tasks of ``make formal`` (``--units fir``)
      - The cut names a wire that does not exist (``window_samples``)
      - Both tasks end in an error, the cut having selected one wire of two

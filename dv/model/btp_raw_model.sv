@@ -20,6 +20,13 @@ package btp_raw_model_pkg;
   localparam int unsigned SPY_RESUME_DONE = 15;
   localparam int unsigned UNFREEZE_DONE = 2;
 
+  // A re-locking strobe 1 to 4 cycles after T(n) keeps crossing n from its
+  // FIR schedule, and one 5 to 14 cycles after T(n) cuts the schedule. The
+  // spy row of a cut crossing is cleared with timing.relock.
+  localparam int unsigned SPY_CUT_FIRST = X_SCHED0;
+  localparam int unsigned SPY_CUT_LAST = X_SCHED0 + SCHED_CYCLES - 2;
+  localparam int unsigned SPY_CUT_DONE = X_FIR_OUT0;
+
   // The status fields of the raw path are read in the setup cycle, so a read
   // sees a change one access cycle after the field takes it.
   localparam int unsigned READ_EARLY = 1;
@@ -83,6 +90,7 @@ package btp_raw_model_pkg;
     int unsigned           number;
     bit                    accept;
     bit                    resync;
+    bit                    relock;
     bit [NUM_CHANNELS-1:0] mask;
   } btp_raw_facts_t;
 
@@ -297,6 +305,10 @@ package btp_raw_model_pkg;
     bit                             spy_care    [NUM_CHANNELS];
     bit                             spy_enabled [NUM_CHANNELS];
     bit                             spy_done;
+    bit                             spy_cut;
+    bit                             spy_unscheduled;
+    bit                             raw_cut;
+    rec_e                           raw_counted;
 
     function new(longint unsigned start, longint number_seq, int unsigned num);
       t0 = start;
@@ -306,6 +318,10 @@ package btp_raw_model_pkg;
       spy_state = REC_NO;
       beats_taken = 0;
       spy_done = 0;
+      spy_cut = 0;
+      spy_unscheduled = 0;
+      raw_cut = 0;
+      raw_counted = REC_NO;
       foreach (word[k]) begin
         word[k] = '0;
         written[k] = 0;
@@ -380,6 +396,11 @@ package btp_raw_model_pkg;
     longint                       raw_unfreeze_boundary;
     btp_raw_clear_t               clears                  [         $];
 
+    // A crossing recorded whole since the last reset or unfreeze, so that an
+    // event counts a later cut crossing as recorded
+    rec_e                         raw_whole;
+    bit                           raw_resume_open;
+
     // Spy recording
     bit                           spy_stopping;
     longint                       spy_stop_seq;
@@ -388,6 +409,8 @@ package btp_raw_model_pkg;
     bit                           spy_resuming;
     longint                       spy_resume_seq;
     longint unsigned              spy_recording_from;
+    btp_raw_xing                  spy_cuts                [         $];
+    longint unsigned              spy_cut_at              [         $];
 
     // Raw ring seen over APB
     logic            [BEAT_W-1:0] ring_word               [HIST_XINGS] [BEATS];
@@ -480,12 +503,16 @@ package btp_raw_model_pkg;
       raw_stopping = 0;
       raw_frozen = 0;
       raw_unfreezing = 0;
+      raw_whole = REC_NO;
+      raw_resume_open = 0;
       spy_stopping = 0;
       spy_frozen = 0;
       spy_frozen_at = 0;
       spy_resuming = 0;
       spy_resume_seq = -1;
       spy_recording_from = cycle;
+      spy_cuts.delete();
+      spy_cut_at.delete();
       foreach (ring_map[p, k]) begin
         ring_word[p][k] = '0;
         ring_map[p][k]  = 0;
@@ -525,7 +552,9 @@ package btp_raw_model_pkg;
       end
 
       // A crossing starting in this cycle is the one a command in this cycle belongs to
+      if (facts.relock) take_relock(cycle);
       if (facts.start) start_xing(cycle, facts);
+      apply_spy_cuts(cycle);
       observe_apb(cycle, in);
       if (current != null && cycle - current.t0 < BEATS) take_beat(cycle, in, facts);
       if (facts.resync) take_resync(cycle);
@@ -567,9 +596,9 @@ package btp_raw_model_pkg;
       x = new(cycle, seq, facts.number);
       any_xing = 1;
 
-      // Raw recording
+      // Raw recording. A stop crossing cut by a re-lock leaves the history
+      // recording until a later crossing is recorded whole.
       if (raw_unfreezing || raw_frozen) x.raw_state = REC_NO;
-      else if (raw_stopping && seq > raw_stop_seq) x.raw_state = REC_NO;
       else x.raw_state = REC_YES;
 
       // Spy recording
@@ -577,9 +606,13 @@ package btp_raw_model_pkg;
       else if (spy_stopping && seq > spy_stop_seq) x.spy_state = REC_NO;
       else x.spy_state = REC_YES;
 
-      // The crossing cut by a re-lock keeps whatever was written
-      if (current != null && current.beats_taken < BEATS && current.raw_state == REC_YES)
-        current.raw_state = REC_UNKNOWN;
+      // The crossing cut by a re-lock keeps the beats it got, and the others
+      // read as zero. Events count it as recorded once a crossing before it
+      // has been recorded whole.
+      if (current != null && current.beats_taken < BEATS && current.raw_state != REC_NO) begin
+        current.raw_cut = 1;
+        current.raw_counted = raw_whole;
+      end
       current = x;
       by_seq[seq] = x;
       by_t0[cycle] = x;
@@ -609,12 +642,16 @@ package btp_raw_model_pkg;
       x.written[k] = enabled;
       x.beats_taken++;
 
+      // Beat 0 clears the other beats of its ring position
       p = ring_pos(x.seq);
       if (x.raw_state != REC_NO) begin
-        ring_word[p][k] = word;
-        ring_map[p][k]  = enabled;
-        ring_care[p][k] = (x.raw_state == REC_YES);
-        ring_seq[p][k]  = x.seq;
+        for (int b = 0; b < BEATS; b++) begin
+          if (b != k && k != 0) continue;
+          ring_word[p][b] = (b == k) ? word : '0;
+          ring_map[p][b]  = (b == k) && enabled;
+          ring_care[p][b] = (x.raw_state == REC_YES);
+          ring_seq[p][b]  = x.seq;
+        end
       end
 
       // Last beat: recorded, position and freeze status
@@ -622,7 +659,9 @@ package btp_raw_model_pkg;
         if (x.raw_state == REC_YES)
           st_raw_pos.set(cycle + FROZEN_DONE - LAST_BEAT, {4'd0, 12'(x.number), 8'd0, 8'(p)});
         else if (x.raw_state == REC_UNKNOWN) st_raw_pos.set(cycle + FROZEN_DONE - LAST_BEAT, 0, 0);
-        if (raw_stopping && x.seq == raw_stop_seq) begin
+        if (x.raw_state == REC_YES) raw_whole = REC_YES;
+        else if (x.raw_state == REC_UNKNOWN && raw_whole == REC_NO) raw_whole = REC_UNKNOWN;
+        if (raw_stopping && x.seq >= raw_stop_seq) begin
           raw_stopping = 0;
           raw_frozen   = 1;
           st_raw_frozen.set(x.t0 + FROZEN_DONE + READ_EARLY, 1);
@@ -637,6 +676,56 @@ package btp_raw_model_pkg;
 
     function int unsigned spy_pos(longint number_seq);
       return int'((number_seq - seq_base) % SPY_XINGS);
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Re-lock
+    // -------------------------------------------------------------------------
+    // Runs before the re-locking crossing starts, so `seq + 1` is that crossing.
+    local function void take_relock(longint unsigned cycle);
+      for (longint s = seq; s >= seq_base && s + 3 > seq; s--) begin
+        btp_raw_xing y;
+        longint unsigned d;
+        if (!by_seq.exists(s)) continue;
+        y = by_seq[s];
+        d = cycle - y.t0;
+        if (d == 0 || d > SPY_CUT_LAST) continue;
+        if (d < SPY_CUT_FIRST) begin
+          y.spy_unscheduled = 1;
+          unschedule_resume(cycle, y);
+        end else begin
+          y.spy_cut = 1;
+          spy_cuts.push_back(y);
+          spy_cut_at.push_back(cycle + SPY_CUT_DONE);
+        end
+        if (spy_stopping && s == spy_stop_seq) spy_stop_seq = seq + 1;
+        if (trace)
+          $display(
+              "RAW TRACE: cycle %0d: re-lock %s crossing seq %0d",
+              cycle,
+              y.spy_cut ? "cuts" : "unschedules",
+              s
+          );
+      end
+    endfunction
+
+    // A resume that fell on a crossing whose schedule never starts passes to
+    // the re-locking crossing
+    local function void unschedule_resume(longint unsigned cycle, btp_raw_xing y);
+      if (spy_resuming || spy_resume_seq != y.seq || spy_recording_from <= cycle) return;
+      spy_resuming = 1;
+      spy_frozen   = 1;
+      st_spy_frozen.set(cycle, 1);
+    endfunction
+
+    // The spy position of a cut crossing that was captured reads as zero
+    local function void apply_spy_cuts(longint unsigned cycle);
+      while (spy_cut_at.size() > 0 && spy_cut_at[0] <= cycle) begin
+        btp_raw_xing y;
+        y = spy_cuts.pop_front();
+        void'(spy_cut_at.pop_front());
+        if (y.spy_state == REC_YES && y.seq >= seq_base) spy_ring[spy_pos(y.seq)] = null;
+      end
     endfunction
 
     // Spy words of one crossing, once its last energy is known
@@ -719,6 +808,7 @@ package btp_raw_model_pkg;
         btp_raw_xing x;
         x = by_seq[s];
         if (x.seq < seq_base || x.t0 > access || x.t0 + SPY_RESUME_LEAD < access) continue;
+        if (x.spy_unscheduled) continue;
         resume_spy(x);
       end
     endfunction
@@ -792,6 +882,7 @@ package btp_raw_model_pkg;
     local function void resume_raw(btp_raw_xing x);
       if (!raw_unfreeze_exact && x.t0 <= copy_bound(raw_unfreeze_request)) begin
         x.raw_state = REC_UNKNOWN;
+        raw_resume_open = 1;
         st_raw_frozen.set(x.t0 + UNFREEZE_DONE + READ_EARLY, 1, 0);
         return;
       end
@@ -803,6 +894,8 @@ package btp_raw_model_pkg;
       clears[$].hi = x.t0;
       raw_unfreezing = 0;
       raw_frozen = 0;
+      raw_whole = raw_resume_open ? REC_UNKNOWN : REC_NO;
+      raw_resume_open = 0;
       st_raw_frozen.set(x.t0 + UNFREEZE_DONE + READ_EARLY, 0);
       if (trace)
         $display(
@@ -1084,7 +1177,15 @@ package btp_raw_model_pkg;
       copy_hi = e.header_frame - RELEASE_BEFORE;
       if (e.accept_cycle + COPY_BOUND < copy_hi) copy_hi = e.accept_cycle + COPY_BOUND;
       if (x.raw_state == REC_NO) return;
-      if (x.raw_state == REC_UNKNOWN || x.beats_taken < BEATS) begin
+      if (x.raw_state == REC_UNKNOWN || (x.beats_taken < BEATS && !x.raw_cut)) begin
+        word_care = 0;
+        recorded_care = 0;
+        return;
+      end
+
+      // A cut crossing before any crossing recorded whole is not recorded
+      if (x.raw_cut && x.raw_counted == REC_NO) return;
+      if (x.raw_cut && x.raw_counted == REC_UNKNOWN) begin
         word_care = 0;
         recorded_care = 0;
         return;

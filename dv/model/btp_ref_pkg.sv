@@ -31,6 +31,10 @@ package btp_ref_pkg;
   // Last frame start, after the re-locking strobe, that is still sent
   localparam int unsigned RELOCK_KEEP = FRAMER_LEAD;
 
+  // A crossing whose last FIR schedule cycle has passed by the re-locking
+  // strobe still completes its energies and spy words, without a frame
+  localparam int unsigned RELOCK_SCHED_DONE = X_SCHED0 + SCHED_CYCLES - 1;
+
   // Crossing starts kept for the latency measurement
   localparam int unsigned START_HISTORY = 64;
 
@@ -377,6 +381,7 @@ package btp_ref_pkg;
     bit sat_flag;
     bit sat_unsure;
     bit played;
+    bit frame_dropped;
     int unsigned test_xing;
     logic [LANE_MODE_W-1:0] lane_mode[NUM_LANES];
     logic [LANE_CONST_W-1:0] lane_const[NUM_LANES];
@@ -391,6 +396,7 @@ package btp_ref_pkg;
       sat_flag = 0;
       sat_unsure = 0;
       played = 0;
+      frame_dropped = 0;
       test_xing = 0;
       foreach (enabled[c]) begin
         enabled[c] = 0;
@@ -475,6 +481,8 @@ package btp_ref_pkg;
     bit peak_sat[NUM_CHANNELS][HALVES];
     bit used[NUM_CHANNELS];
     int unsigned warmup[NUM_CHANNELS];
+    bit relock_state_pending;
+    longint unsigned relock_state_at;
 
     // Status and counters
     btp_ref_tracked st_locked;
@@ -667,6 +675,7 @@ package btp_ref_pkg;
         used[c]   = 0;
         warmup[c] = WARMUP_XINGS;
       end
+      relock_state_pending = 0;
       foreach (prbs[l]) begin
         prbs[l] = '1;
       end
@@ -771,6 +780,7 @@ package btp_ref_pkg;
       raw_facts.number = 0;
       raw_facts.accept = 0;
       raw_facts.resync = 0;
+      raw_facts.relock = 0;
       if (!in.rst_n) begin
         if (!seen_core_reset) first_core_reset = cycle;
         seen_core_reset = 1;
@@ -784,6 +794,7 @@ package btp_ref_pkg;
       if (apb_open && apb_open_write && cycle == apb_setup_cycle + 1) test_write_admit(cycle);
       step_timer(cycle, in, orbit_before, offset_before);
       beat_in = played_beat(cycle, in);
+      if (relock_state_pending && cycle >= relock_state_at) relock_channel_state();
       foreach (xings[i]) step_xing(cycle, xings[i], beat_in);
       retire_xings(cycle);
       prune(cycle);
@@ -1091,6 +1102,7 @@ package btp_ref_pkg;
         );
 
       raw_facts.resync = resync_ok;
+      raw_facts.relock = relock;
       if (resync_ok) begin
         resync_pending = 1;
         st_resync.set(cycle, 1);
@@ -1132,9 +1144,19 @@ package btp_ref_pkg;
     endfunction
 
     // Frames starting up to three cycles after the re-lock are already in the
-    // framer and are sent whole, and every later frame of the old timing is dropped.
+    // framer and are sent whole, and every later frame of the old timing is
+    // dropped. A crossing whose FIR schedule has ended still reaches the spy
+    // history. Its peak decisions come before those of the re-locking
+    // crossing, which are the first to see the cleared channel state.
     local function void do_relock(longint unsigned cycle);
-      xings = xings.find(x) with (x.frame_cycle() <= cycle + RELOCK_KEEP);
+      foreach (xings[i]) if (xings[i].frame_cycle() > cycle + RELOCK_KEEP) xings[i].frame_dropped = 1;
+      xings = xings.find(x) with (!x.frame_dropped || x.t0 + RELOCK_SCHED_DONE <= cycle);
+      relock_state_pending = 1;
+      relock_state_at = cycle + X_SCALE;
+    endfunction
+
+    local function void relock_channel_state();
+      relock_state_pending = 0;
       foreach (used[c]) begin
         used[c]   = 0;
         warmup[c] = WARMUP_XINGS;
@@ -1165,7 +1187,7 @@ package btp_ref_pkg;
           x.lane_const[l] = lane_const[l];
         end
       end
-      if (age == X_FRAME - 1) build_frame(x);
+      if (age == X_FRAME - 1 && !x.frame_dropped) build_frame(x);
     endfunction
 
     local function void take_bank(longint unsigned cycle, btp_ref_xing x);

@@ -100,6 +100,7 @@ module btp_history
       .clk         (clk),
       .rst_n       (rst_n),
       .xing_start  (xing_start),
+      .phase       (timing.phase),
       .current_seq (current_seq),
       .xing_num    (timing.xing_num),
       .active      (spy.active),

@@ -231,6 +231,10 @@ module btp_raw_history
   // ---------------------------------------------------------------------------
   // One row of BEATS bits per ring position, clocked only when written or
   // cleared. The row gates sit behind a gate of their own.
+  //
+  // Beat 0 clears the rest of its row. A re-lock can cut a crossing after any
+  // beat, and its missing beats must read as zero rather than as the beats of
+  // the crossing recorded at that position 256 crossings earlier.
   logic                                   map_clear;
   logic                                   map_write;
   logic                                   map_rows_clk;
@@ -262,6 +266,8 @@ module btp_raw_history
     always_ff @(posedge row_clk) begin
       if (map_clear) begin
         row_q <= '0;
+      end else if (write_beat_q == '0) begin
+        row_q <= BEATS'(write_q);
       end else begin
         row_q[write_beat_q] <= write_q;
       end

@@ -8,6 +8,7 @@ module btp_spy_history
     input logic                  clk,
     input logic                  rst_n,
     input logic                  xing_start,
+    input logic [   PHASE_W-1:0] phase,
     input logic [XING_SEQ_W-1:0] current_seq,
     input logic [    XING_W-1:0] xing_num,
 
@@ -45,9 +46,10 @@ module btp_spy_history
   localparam int unsigned XING_TAGS = 4;
   localparam int unsigned XING_TAG_W = $clog2(XING_TAGS);
 
-  // Schedule cycle 0 of crossing n is written in the input-register phases
-  // of crossing n + WRITE_LAG.
+  // Schedule cycle 0 of crossing n is written in phase WRITE_PHASE of
+  // crossing n + WRITE_LAG in the input register.
   localparam int unsigned WRITE_LAG = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) / PHASES;
+  localparam int unsigned WRITE_PHASE = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) % PHASES;
 
   typedef struct packed {
     logic [SPY_W-1:0]    odd;
@@ -130,14 +132,20 @@ module btp_spy_history
   // The position advances at every schedule cycle 0, frozen or not, so the
   // ring position is the sequence number modulo SPY_XINGS.
   logic                  sched_start;
+  logic [XING_SEQ_W-1:0] start_lag;
   logic [XING_SEQ_W-1:0] start_seq;
   logic [SPY_ADDR_W-1:0] start_base;
   logic [XING_SEQ_W-1:0] write_seq_q;
   logic [SPY_ADDR_W-1:0] base_q;
 
+  // A re-lock 12 or 13 cycles after T(n) starts the crossing after n + 1
+  // before schedule cycle 0 of n arrives. The input register then shows an
+  // earlier phase, and the lag is one crossing more.
   assign sched_start = active && (sched == '0);
-  assign start_seq   = current_seq - XING_SEQ_W'(WRITE_LAG);
-  assign start_base  = word_base(start_seq[SPY_POS_W-1:0]);
+  assign start_lag   = (phase < PHASE_W'(WRITE_PHASE)) ? XING_SEQ_W'(WRITE_LAG + 1) :
+      XING_SEQ_W'(WRITE_LAG);
+  assign start_seq = current_seq - start_lag;
+  assign start_base = word_base(start_seq[SPY_POS_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -342,10 +350,17 @@ module btp_spy_history
   // ---------------------------------------------------------------------------
   // One bit per word, set when the word is written and cleared when it is
   // skipped. Each ring position has its own gated row.
+  //
+  // A re-lock cuts the schedule of a crossing, and the cycle after one of its
+  // words then comes without a word. The row of that crossing is cleared in
+  // that cycle, so its position reads as zero and never holds words of two
+  // crossings.
   logic                                   map_write;
+  logic                                   map_cut;
   logic [SPY_XINGS-1:0][SCHED_CYCLES-1:0] map_rows;
 
   assign map_write = write_q || skip_q;
+  assign map_cut   = map_write && (slot_sched_q != SCHED_W'(LAST_SCHED)) && !active;
 
   for (genvar row = 0; row < SPY_XINGS; row++) begin : g_map_row
     logic                    row_clk;
@@ -358,7 +373,7 @@ module btp_spy_history
     );
 
     always_ff @(posedge row_clk) begin
-      if (!rst_n) begin
+      if (!rst_n || map_cut) begin
         row_q <= '0;
       end else begin
         row_q[slot_sched_q] <= write_q;

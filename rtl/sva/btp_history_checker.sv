@@ -7,50 +7,61 @@ module btp_history_checker
 #(
     localparam int unsigned SPY_PORT_W = 2 * SPY_W + ENERGY_W,
     localparam int unsigned SPY_WORD_W = ENERGY_PORTS * SPY_PORT_W,
-    localparam int unsigned SPY_ADDR_W = $clog2(SPY_XINGS * SCHED_CYCLES)
+    localparam int unsigned SPY_ADDR_W = $clog2(SPY_XINGS * SCHED_CYCLES),
+    localparam int unsigned BEAT_SEL_W = (BEATS > 1) ? $clog2(BEATS) : 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [   PHASE_W-1:0] timing_phase,
-    input logic                  timing_relock,
-    input logic                  read_req,
-    input logic                  read_valid,
-    input logic [XING_SEQ_W-1:0] current_seq,
-    input logic [XING_SEQ_W-1:0] first_seq,
-    input logic [XING_SEQ_W-1:0] last_seq,
-    input logic                  any_recorded,
-    input logic                  recording,
-    input logic                  unfreeze_raw,
-    input logic                  unfreeze_spy,
-    input logic                  raw_frozen,
-    input logic                  spy_frozen,
-    input logic [HIST_POS_W-1:0] raw_pos,
-    input logic [    XING_W-1:0] raw_pos_xing,
-    input logic [ SPY_POS_W-1:0] spy_pos,
-    input logic [    XING_W-1:0] spy_pos_xing,
-    input logic                  raw_write,
-    input logic                  raw_enable,
-    input logic                  raw_map_bit,
-    input logic                  raw_req,
-    input logic                  raw_ack,
-    input logic                  spy_req,
-    input logic                  spy_ack,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             timing_locked,
+    input logic [   PHASE_W-1:0]            timing_phase,
+    input logic                             timing_relock,
+    input logic                             read_req,
+    input logic                             read_valid,
+    input logic [XING_SEQ_W-1:0]            current_seq,
+    input logic [XING_SEQ_W-1:0]            first_seq,
+    input logic [XING_SEQ_W-1:0]            last_seq,
+    input logic                             any_recorded,
+    input logic                             recording,
+    input logic                             unfreeze_raw,
+    input logic                             unfreeze_spy,
+    input logic                             raw_frozen,
+    input logic                             spy_frozen,
+    input logic [HIST_POS_W-1:0]            raw_pos,
+    input logic [    XING_W-1:0]            raw_pos_xing,
+    input logic [ SPY_POS_W-1:0]            spy_pos,
+    input logic [    XING_W-1:0]            spy_pos_xing,
+    input logic                             raw_write,
+    input logic                             raw_enable,
+    input logic                             raw_map_bit,
+    input logic                             raw_map_write,
+    input logic [BEAT_SEL_W-1:0]            raw_write_beat,
+    input logic [HIST_POS_W-1:0]            raw_write_pos,
+    input logic [HIST_XINGS-1:0][BEATS-1:0] raw_map_rows,
+    input logic                             raw_req,
+    input logic                             raw_ack,
+    input logic                             spy_req,
+    input logic                             spy_ack,
 
     // Spy writes
-    input logic                                  spy_capture,
-    input logic [     SCHED_W-1:0]               spy_sched,
-    input logic                                  spy_write,
-    input logic [ENERGY_PORTS-1:0]               spy_we,
-    input logic [ENERGY_PORTS-1:0][ENERGY_W-1:0] spy_energy,
-    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_even,
-    input logic [ENERGY_PORTS-1:0][   SPY_W-1:0] spy_odd,
-    input logic [ENERGY_PORTS-1:0]               spy_nonzero,
-    input logic                                  spy_skip,
-    input logic [  SPY_WORD_W-1:0]               spy_write_data,
-    input logic [ENERGY_PORTS-1:0]               spy_field_load,
-    input logic [  SPY_ADDR_W-1:0]               spy_write_addr,
-    input logic [   SPY_POS_W-1:0]               spy_slot_pos,
-    input logic [     SCHED_W-1:0]               spy_slot_sched
+    input logic                                      spy_active,
+    input logic                                      spy_capture,
+    input logic [     SCHED_W-1:0]                   spy_sched,
+    input logic                                      spy_write,
+    input logic [ENERGY_PORTS-1:0]                   spy_we,
+    input logic [ENERGY_PORTS-1:0][    ENERGY_W-1:0] spy_energy,
+    input logic [ENERGY_PORTS-1:0][       SPY_W-1:0] spy_even,
+    input logic [ENERGY_PORTS-1:0][       SPY_W-1:0] spy_odd,
+    input logic [ENERGY_PORTS-1:0]                   spy_nonzero,
+    input logic                                      spy_skip,
+    input logic [  SPY_WORD_W-1:0]                   spy_write_data,
+    input logic [ENERGY_PORTS-1:0]                   spy_field_load,
+    input logic [  SPY_ADDR_W-1:0]                   spy_write_addr,
+    input logic [   SPY_POS_W-1:0]                   spy_slot_pos,
+    input logic [     SCHED_W-1:0]                   spy_slot_sched,
+    input logic                                      spy_sched_start,
+    input logic [  XING_SEQ_W-1:0]                   spy_start_seq,
+    input logic                                      spy_map_write,
+    input logic [   SPY_XINGS-1:0][SCHED_CYCLES-1:0] spy_map_rows
 );
 
   localparam int unsigned ACK_BOUND = 12;
@@ -125,15 +136,13 @@ module btp_history_checker
   a_no_spy_write_frozen :
   assert property (spy_write |-> !spy_frozen);
 
-  // A crossing is captured whole or not at all, from schedule cycle 0 to the
-  // last one, so a freeze or an unfreeze never splits one.
-  //
-  // A re-lock cuts the schedule of the crossing it meets, and the spy history
-  // keeps the words captured before the cut, which is a known issue. The end
-  // check is waived in the cycle of timing.relock, the first cycle without the
-  // cut crossing's next word.
+  // Capture starts at schedule cycle 0 and runs to the last one, so a freeze
+  // or an unfreeze never splits a crossing. Only a re-lock cuts one, in the
+  // cycle of timing.relock, which is the first cycle without the cut
+  // crossing's next word.
   logic               spy_capture_q;
   logic [SCHED_W-1:0] spy_sched_q;
+  logic               spy_cut;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,9 +158,78 @@ module btp_history_checker
   assert property (spy_capture && (spy_sched != '0) |->
                    spy_capture_q && (spy_sched_q == spy_sched - 1'b1));
 
+  assign spy_cut = spy_capture_q && (spy_sched_q != LAST_SCHED)
+      && !(spy_capture && (spy_sched == spy_sched_q + 1'b1));
+
   a_spy_capture_to_last :
-  assert property (spy_capture_q && (spy_sched_q != LAST_SCHED) |->
-                   (spy_capture && (spy_sched == spy_sched_q + 1'b1)) || timing_relock);
+  assert property (spy_cut |-> timing_relock && !spy_active);
+
+  // Cut crossings
+  // The position of a cut crossing reads as zero until a later crossing
+  // writes its first word there, and SPY_POS only ever names a crossing
+  // whose last word was captured.
+  logic                 spy_cut_held_q;
+  logic [SPY_POS_W-1:0] spy_cut_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_cut_held_q <= 1'b0;
+      spy_cut_pos_q  <= '0;
+    end else if (spy_cut) begin
+      spy_cut_held_q <= 1'b1;
+      spy_cut_pos_q  <= spy_slot_pos;
+    end else if (spy_map_write && (spy_slot_sched == '0) && (spy_slot_pos == spy_cut_pos_q)) begin
+      spy_cut_held_q <= 1'b0;
+    end
+  end
+
+  a_spy_cut_reads_zero :
+  assert property (spy_cut_held_q |-> spy_map_rows[spy_cut_pos_q] == '0);
+
+  // Crossing of a spy word
+  // Schedule cycle 0 reaches the spy history SPY_START_LAG cycles after the
+  // FIR schedule of its crossing started, whatever a re-lock did in between.
+  localparam int unsigned SPY_START_LAG = X_FIR_OUT0 + PEAK_PIPE - X_SCHED0;
+
+  logic [SPY_START_LAG-1:0]                 fir_start_q;
+  logic [SPY_START_LAG-1:0][XING_SEQ_W-1:0] fir_seq_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fir_start_q <= '0;
+    end else begin
+      fir_start_q <= {
+        fir_start_q[SPY_START_LAG-2:0], timing_locked && (timing_phase == PHASE_W'(SCHED_PHASE0))
+      };
+    end
+    fir_seq_q <= {fir_seq_q[SPY_START_LAG-2:0], current_seq};
+  end
+
+  a_spy_start_crossing :
+  assert property (spy_sched_start |->
+                   fir_start_q[SPY_START_LAG-1] && (spy_start_seq == fir_seq_q[SPY_START_LAG-1]));
+
+  // Position of the last crossing recorded
+  logic                 spy_last_q;
+  logic                 spy_last_qq;
+  logic [SPY_POS_W-1:0] spy_slot_pos_q;
+  logic [SPY_POS_W-1:0] spy_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spy_last_q  <= 1'b0;
+      spy_last_qq <= 1'b0;
+    end else begin
+      spy_last_q  <= spy_capture && (spy_sched == LAST_SCHED);
+      spy_last_qq <= spy_last_q;
+    end
+    spy_slot_pos_q <= spy_slot_pos;
+    spy_pos_q      <= spy_pos;
+  end
+
+  a_spy_pos_whole :
+  assert property ((32'(since_reset_q) == SETTLE) && (spy_pos != spy_pos_q) |->
+                   spy_last_qq && (spy_pos == spy_slot_pos_q));
 
   // ---------------------------------------------------------------------------
   // Spy words
@@ -322,47 +400,74 @@ module btp_history_checker
   a_raw_read_needs_map_bit :
   assert property (raw_enable && !raw_write |-> raw_map_bit);
 
+  // Beat 0 of a crossing leaves no other map bit of its row set, so the beats
+  // that a re-lock cuts off read as zero
+  logic                  raw_row_start_q;
+  logic [HIST_POS_W-1:0] raw_row_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raw_row_start_q <= 1'b0;
+    end else begin
+      raw_row_start_q <= raw_map_write && (raw_write_beat == '0);
+    end
+    raw_row_pos_q <= raw_write_pos;
+  end
+
+  a_raw_row_starts_clear :
+  assert property (raw_row_start_q |-> (raw_map_rows[raw_row_pos_q] >> 1) == '0);
+
 endmodule
 
 bind btp_history btp_history_checker u_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .timing_phase  (timing.phase),
-    .timing_relock (timing.relock),
-    .read_req      (hist.read_req),
-    .read_valid    (hist.read_valid),
-    .current_seq   (hist.current_seq),
-    .first_seq     (hist.first_seq),
-    .last_seq      (hist.last_seq),
-    .any_recorded  (hist.any_recorded),
-    .recording     (hist.recording),
-    .unfreeze_raw  (raw_ctrl.unfreeze_raw),
-    .unfreeze_spy  (raw_ctrl.unfreeze_spy),
-    .raw_frozen    (raw_ctrl.raw_frozen),
-    .spy_frozen    (raw_ctrl.spy_frozen),
-    .raw_pos       (raw_ctrl.raw_pos),
-    .raw_pos_xing  (raw_ctrl.raw_pos_xing),
-    .spy_pos       (raw_ctrl.spy_pos),
-    .spy_pos_xing  (raw_ctrl.spy_pos_xing),
-    .raw_write     (u_raw.write_q),
-    .raw_enable    (u_raw.sram_enable),
-    .raw_map_bit   (u_raw.map_bit),
-    .raw_req       (raw_access.req),
-    .raw_ack       (raw_access.ack),
-    .spy_req       (spy_access.req),
-    .spy_ack       (spy_access.ack),
-    .spy_capture   (u_spy.capture),
-    .spy_sched     (spy.sched),
-    .spy_write     (u_spy.write_q),
-    .spy_we        (spy.we),
-    .spy_energy    (spy.energy),
-    .spy_even      (spy.spy_even),
-    .spy_odd       (spy.spy_odd),
-    .spy_nonzero   (spy.nonzero),
-    .spy_skip      (u_spy.skip_q),
-    .spy_write_data(u_spy.write_data_q),
-    .spy_field_load(u_spy.field_load),
-    .spy_write_addr(u_spy.write_addr_q),
-    .spy_slot_pos  (u_spy.slot_pos_q),
-    .spy_slot_sched(u_spy.slot_sched_q)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .timing_locked  (timing.locked),
+    .timing_phase   (timing.phase),
+    .timing_relock  (timing.relock),
+    .read_req       (hist.read_req),
+    .read_valid     (hist.read_valid),
+    .current_seq    (hist.current_seq),
+    .first_seq      (hist.first_seq),
+    .last_seq       (hist.last_seq),
+    .any_recorded   (hist.any_recorded),
+    .recording      (hist.recording),
+    .unfreeze_raw   (raw_ctrl.unfreeze_raw),
+    .unfreeze_spy   (raw_ctrl.unfreeze_spy),
+    .raw_frozen     (raw_ctrl.raw_frozen),
+    .spy_frozen     (raw_ctrl.spy_frozen),
+    .raw_pos        (raw_ctrl.raw_pos),
+    .raw_pos_xing   (raw_ctrl.raw_pos_xing),
+    .spy_pos        (raw_ctrl.spy_pos),
+    .spy_pos_xing   (raw_ctrl.spy_pos_xing),
+    .raw_write      (u_raw.write_q),
+    .raw_enable     (u_raw.sram_enable),
+    .raw_map_bit    (u_raw.map_bit),
+    .raw_map_write  (u_raw.map_write),
+    .raw_write_beat (u_raw.write_beat_q),
+    .raw_write_pos  (u_raw.write_seq_q[btp_pkg::HIST_POS_W-1:0]),
+    .raw_map_rows   (u_raw.map_rows),
+    .raw_req        (raw_access.req),
+    .raw_ack        (raw_access.ack),
+    .spy_req        (spy_access.req),
+    .spy_ack        (spy_access.ack),
+    .spy_active     (spy.active),
+    .spy_capture    (u_spy.capture),
+    .spy_sched      (spy.sched),
+    .spy_write      (u_spy.write_q),
+    .spy_we         (spy.we),
+    .spy_energy     (spy.energy),
+    .spy_even       (spy.spy_even),
+    .spy_odd        (spy.spy_odd),
+    .spy_nonzero    (spy.nonzero),
+    .spy_skip       (u_spy.skip_q),
+    .spy_write_data (u_spy.write_data_q),
+    .spy_field_load (u_spy.field_load),
+    .spy_write_addr (u_spy.write_addr_q),
+    .spy_slot_pos   (u_spy.slot_pos_q),
+    .spy_slot_sched (u_spy.slot_sched_q),
+    .spy_sched_start(u_spy.sched_start),
+    .spy_start_seq  (u_spy.start_seq),
+    .spy_map_write  (u_spy.map_write),
+    .spy_map_rows   (u_spy.map_rows)
 );

@@ -183,7 +183,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. Framer, readout, peak and history reached detailed routing and were stopped, the framer after three attempts and peak and history after four, history with negative slack estimated after global route, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
 | History timing in layout | With one gate per macro, clock-tree synthesis of the history unit no longer fails, but after global route the unit has -66.6 ps of setup slack from its read-address port `hist_read_addr` into a raw-history macro clock-gate enable, and -133.8 ps of hold slack at WC from `u_raw/write_data_q` into a macro `wd_in`, with estimated parasitics (section Layout). Registering the read address inside the history before its decode, and hold buffering or a later launch of the write data, are the likely fixes. Neither is made, and no routed figure exists. |
-| Spy history keeps part of a crossing cut by a re-lock | The specification requires the spy history to record a crossing whole or not at all (interface specification, section Freeze). A re-locking strobe 5 to 14 cycles after `T(c)` of the old timing cuts the FIR schedule of crossing `c`, and the spy history still writes the words of `c` captured before the cut at its ring position, beside the words of the crossing recorded there before. The bound assertion `a_spy_capture_to_last` waives the cycle of `timing.relock` for this case. Without the waiver it failed in `resync`, `raw_resync_shift`, `playback` and `playback_edges` (small build, seed 1). The reference model does not record a cut crossing, and no test reads its position. |
+| Freeze and unfreeze at a re-lock not tested | A freeze whose crossing `a + 1` a re-lock keeps from being recorded whole, and a spy unfreeze whose crossing is cut or kept from the FIR engines, follow the rules of the interface specification (section Crossings cut by a re-lock), and the reference model applies them. No test places a freeze or an unfreeze on such a crossing. `spy_resume` re-locks only while both histories record. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist of the current RTL, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its one attempt, on the RTL before playback, ran alone on the machine and was stopped after 28 minutes of CPU time in Verilator's front end at 5.2 GB, before the testbench change that cut Verilator's time on the testbench from about 95 s to 12 s (section Using the block). The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
