@@ -578,11 +578,12 @@ older crossing in place of the missing beats.
 A freeze whose crossing ``a + 1`` a re-lock keeps from being recorded whole
 does not stop after it. The history goes on to the next crossing that it
 records whole, normally the re-locking crossing, stops after it and sets its
-frozen status as section Freeze gives for ``a + 1``. A spy unfreeze whose crossing ``n`` is cut
-still resumes with ``n``, so ``STATUS.SPY_FROZEN`` is clear from ``T(n) + 15``,
-but ``n`` is not recorded and recording goes on with the crossings after it. If
-``n`` is kept from the FIR engines, the spy history resumes with the
-re-locking crossing instead.
+frozen status as section Freeze gives for ``a + 1``.
+
+A spy unfreeze whose crossing ``n`` is cut still resumes with ``n``, so
+``STATUS.SPY_FROZEN`` is clear from ``T(n) + 15``, but ``n`` is not recorded
+and recording goes on with the crossings after it. If ``n`` is kept from the
+FIR engines, the spy history resumes with the re-locking crossing instead.
 
 Events
 ------
