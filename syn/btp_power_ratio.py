@@ -13,7 +13,7 @@ MIN_NETS_ANNOTATED = 0.5
 
 NUMBER = r"[-+]?(?:\d+\.?\d*|\.\d+)(?:[eE][-+]?\d+)?"
 GROUPS = ("Sequential", "Combinational", "Clock", "Macro", "Pad", "Total")
-SECTIONS = ("Groups", "Units", "Engines", "Macros", "Registers", "End")
+SECTIONS = ("Groups", "Units", "Engines", "Macros", "Paths", "Registers", "End")
 # Rows of the register table printed, largest masked power first
 REGISTER_ROWS = 40
 
@@ -103,11 +103,12 @@ def read_report(path):
             units["u_fir"] = sum(units.pop(name) for name in parts)
     engines = parse_instances(path, sections["Engines"], "engine")
     macros = parse_instances(path, sections["Macros"], "macro")
+    paths = parse_instances(path, sections["Paths"], "path")
     registers = parse_instances(path, sections["Registers"], "register")
-    if not units or not engines or not macros or not registers:
-        fail(path, "a unit, engine, macro or register table is empty")
+    if not units or not engines or not macros or not paths or not registers:
+        fail(path, "a unit, engine, macro, path or register table is empty")
     return {"groups": groups, "units": units, "engines": engines, "macros": macros,
-            "registers": registers, "counts": counts}
+            "paths": paths, "registers": registers, "counts": counts}
 
 
 def ratio(on, off):
