@@ -13,20 +13,21 @@ SUMMARY = re.compile(r"^MACRO_EDGES (\d+) (\d+) (\d+) (\S.*)$")
 REPORT = "clocked without ce_in"
 
 
-def macro_count(path):
+def macro_count(path, top):
     modules = parse(path)
-    if "btp_top" not in modules:
-        raise SystemExit(f"{path}: module btp_top not found")
-    return expand(modules, "btp_top", {})["macros"]
+    if top not in modules:
+        raise SystemExit(f"{path}: module {top} not found")
+    return expand(modules, top, {})["macros"]
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--log", required=True)
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", default="btp_top")
     args = parser.parse_args()
 
-    expected = macro_count(args.netlist)
+    expected = macro_count(args.netlist, args.top)
     if expected == 0:
         raise SystemExit(f"{args.netlist}: no macro found")
 
