@@ -56,8 +56,8 @@ SIM_PREFIX := $(if $(filter 1,$(COVERAGE)),cov_,)
 # Top-level targets
 # -----------------------------------------------------------------------------
 .PHONY: all ci lint elab binaries vectors test test-one test-asap7 coverage coverage-report \
-        formal mutants mutants-draw synth pnr netlist-x netlist-test power readout-rate \
-        test-raw-load clean
+        formal mutants mutants-draw synth pnr netlist-x netlist-test power power-routed \
+        routed-runs readout-rate test-raw-load clean
 
 all: lint elab test
 
@@ -394,6 +394,74 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 
 power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)
 	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD)
+
+# -----------------------------------------------------------------------------
+# Power of the routed units
+# -----------------------------------------------------------------------------
+# The power test runs on the RTL with the macro models, as in make power, and
+# records the ports of every instance of each unit laid out in PNR_WORK in
+# every cycle. Icarus replays each instance's recording on its unit's routed
+# netlist, compares every known output bit in every cycle and dumps the
+# window, and OpenSTA reads that activity with the unit's netlist and
+# parasitics. A unit without a layout, and the glue in the parents, keep the
+# figures of make power from ROUTED_SYNTH.
+#
+# The routed netlists are not put into the testbench build itself. Once every
+# unit is laid out that build would hold the whole netlist, whose Verilator
+# model does not fit in the memory of these machines, and a build with only
+# the seven units laid out so far passed 4.4 GB before it was stopped.
+PNR_WORK     ?= $(BUILD_DIR)/pnr
+ROUTED_DIR    = $(BUILD_DIR)/routed
+ROUTED_SYNTH ?= $(BUILD_DIR)/syn/large/power
+ROUTED_JOBS  ?= 3
+ROUTED_RTL    = $(ROUTED_DIR)/obj/Vbtp_tb
+ROUTED_SEQ    = $(ROUTED_DIR)/btp_replay_seq.v
+ROUTED_CELLS  = $(filter-out $(SEQ_MODEL),$(CELL_MODELS)) $(ROUTED_SEQ) syn/netlist/btp_replay_flop.v
+
+# The sources are written again on every call, but a file whose text has not
+# changed keeps its time, so nothing is built again without a new layout
+power-routed: vectors-large
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must point to the OpenROAD flow scripts"; exit 1)
+	$(PYTHON) syn/btp_routed.py prepare --pnr $(PNR_WORK) --wrappers syn/pnr --out $(ROUTED_DIR) \
+	  --units $$($(MAKE) -s --no-print-directory -C syn pnr-units)
+	$(MAKE) --no-print-directory routed-runs
+	$(MAKE) -C syn power-routed ROUTED_DIR=$(abspath $(ROUTED_DIR)) ROUTED_SYNTH=$(abspath $(ROUTED_SYNTH))
+
+routed-runs: $(foreach run,$(POWER_RUNS),$(ROUTED_DIR)/$(run)/done)
+
+# The RTL build of make power with the port recorder of the routed units
+$(ROUTED_RTL): $(ROUTED_DIR)/btp_routed_recorder.sv $(SIM_SOURCES)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-SPECIFYIGN +define+BTP_ASAP7 --top-module btp_tb \
+	  -Idv/tests/cases -f $(RTL_LIST_large) -f $(SVA_LIST) -f $(MACRO_LIST) -f $(TB_LIST) \
+	  $(ROUTED_DIR)/btp_routed_recorder.sv -v $(ASAP7_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v \
+	  -v $(ASAP7_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+	  --Mdir $(ROUTED_DIR)/obj -o Vbtp_tb > $(ROUTED_DIR)/build.log 2>&1 \
+	  || (tail -n 40 $(ROUTED_DIR)/build.log; exit 1)
+	+$(sim_cache) $(MAKE) --no-print-directory -C $(ROUTED_DIR)/obj -f Vbtp_tb.mk -j $(ROUTED_JOBS) \
+	  OPT_FAST=$(SIM_CFLAGS) >> $(ROUTED_DIR)/build.log 2>&1 || (tail -n 40 $(ROUTED_DIR)/build.log; exit 1)
+
+$(ROUTED_SEQ):
+	@test -n "$(SEQ_MODEL)" || (echo "ASAP7 cell models not found"; exit 1)
+	@mkdir -p $(ROUTED_DIR)
+	sed 's/^module DFFHQx4_ASAP7_75t_R /module DFFHQx4_ASAP7_75t_R_core /' $(SEQ_MODEL) > $@.part
+	grep -q "^module DFFHQx4_ASAP7_75t_R_core " $@.part
+	mv $@.part $@
+
+$(ROUTED_DIR)/%/done: $(ROUTED_RTL) $(ROUTED_SEQ) $(ROUTED_DIR)/units.tsv \
+                      $(wildcard $(ROUTED_DIR)/*/btp_routed_replay_tb.v) syn/btp_routed.py \
+                      syn/btp_macro_edges.py syn/netlist/btp_replay_flop.v $(ICARUS_MACROS)
+	@rm -rf $(ROUTED_DIR)/$*
+	@mkdir -p $(ROUTED_DIR)/$*/record
+	$(ROUTED_RTL) +test=power +power_mask=$* +seed=$(SEED) +vectors=$(BUILD_DIR)/large/vectors \
+	  +verilator+rand+reset+2 +verilator+seed+$(SEED) +record=$(ROUTED_DIR)/$*/ports.rec \
+	  +routed_record=$(ROUTED_DIR)/$*/record > $(ROUTED_DIR)/$*/rtl.log 2>&1 \
+	  || (tail -n 20 $(ROUTED_DIR)/$*/rtl.log; exit 1)
+	@grep -E "^(POWER|TEST) " $(ROUTED_DIR)/$*/rtl.log
+	@grep -q "^TEST PASSED power" $(ROUTED_DIR)/$*/rtl.log
+	$(PYTHON) syn/btp_routed.py replay --manifest $(ROUTED_DIR)/units.tsv --routed $(ROUTED_DIR) \
+	  --run $(ROUTED_DIR)/$* --ports $(ROUTED_DIR)/$*/ports.rec --jobs $(ROUTED_JOBS) \
+	  --cells $(ROUTED_CELLS) --macros $(ICARUS_MACROS)
+	touch $@
 
 clean:
 	rm -rf $(BUILD_DIR)

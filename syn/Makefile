@@ -12,7 +12,7 @@ NPROC     ?= $(shell nproc)
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
        BTP_BUILD=$(BTP_BUILD) WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
-.PHONY: synth timing power pnr
+.PHONY: synth timing power power-routed pnr pnr-units
 
 synth:
 	@mkdir -p $(WORK)
@@ -62,6 +62,27 @@ power:
 	done
 	python3 btp_power_ratio.py $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).rpt)
 
+# Each instance of a routed unit from the activity of its replay in make
+# power-routed, with its unit's netlist, SDC and parasitics, then the block
+# figure with the synthesized figures of make power for the rest
+ROUTED_DIR   ?= $(abspath ../build/routed)
+ROUTED_SYNTH ?= $(POWER_DIR)
+
+power-routed:
+	@test $(words $(SLOW_LIBS)) -eq $(LIB_COUNT) || (echo "slow-corner Liberty files missing"; exit 1)
+	@test -f $(ROUTED_DIR)/units.tsv || (echo "no routed runs in $(ROUTED_DIR)"; exit 1)
+	tail -n +2 $(ROUTED_DIR)/units.tsv | while IFS="$$(printf '\t')" read unit figure top netlist spef sdc count; do \
+	  [ "$$figure" = routed ] || continue; \
+	  for run in $(POWER_RUNS); do \
+	    echo "$$unit $$run"; \
+	    BTP_LIBS="$(SLOW_LIBS)" BTP_TOP=$$top BTP_NETLIST=$$netlist BTP_SPEF=$$spef BTP_SDC=$$sdc \
+	      BTP_INSTANCES=$(ROUTED_DIR)/$$run/$$unit/instances.txt \
+	      sta -no_init -exit btp_power_routed.tcl > $(ROUTED_DIR)/$$run/$$unit.rpt 2>&1 || exit 1; \
+	  done; \
+	done
+	python3 btp_power_routed.py --manifest $(ROUTED_DIR)/units.tsv --routed $(ROUTED_DIR) \
+	  --synth $(ROUTED_SYNTH) --runs $(POWER_RUNS)
+
 # -----------------------------------------------------------------------------
 # Layout
 # -----------------------------------------------------------------------------
@@ -80,6 +101,9 @@ PNR_WORK   = $(abspath ../build/pnr)
 pnr_build = $(or $(PNR_BUILD_$(1)),$(BTP_BUILD))
 pnr_dir   = $(PNR_WORK)/$(1)/results/asap7/btp_$(call pnr_build,$(1))_$(1)/base
 pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
+
+pnr-units:
+	@echo $(PNR_UNITS)
 
 pnr: $(addprefix pnr-,$(PNR_UNIT))
 	python3 btp_pnr_report.py --work $(PNR_WORK) \
