@@ -812,6 +812,91 @@ in the small build, seed 1. The other gating assertions have no such record.
        1,000 assertion reports (the last two stopped at the limit), of which
        120, 339 and 629 are ``a_spy_nonzero_flag``
 
+Routed power
+------------
+
+``make power-routed`` forms the masked-power ratio again from the layouts of
+the units. The ``power`` test runs once with each mask of the power run, on
+the RTL with the macro models and the bound checkers, and must pass. A
+recorder bound into the testbench writes the inputs and outputs of every
+instance of each unit laid out in ``PNR_WORK`` at every falling clock edge,
+where the block's port recorder samples. For a unit with a layout wrapper,
+the wrapper's assigns name the interface field behind each flat port. A
+replicated unit is laid out once, and each of its instances (12 FIR engines,
+8 ingress lanes and 64 configuration tiles) gets its own recording.
+
+Icarus replays each recording on its unit's routed netlist, with the cell
+models and the 50 ps flop output of the power replay. At every falling edge
+it drives the recorded inputs, then compares every output bit that the
+netlist knows with the recording and fails on any difference. An output bit
+that the netlist does not know, because the flop or RAM word behind it has
+not been written since the unknown start, is counted and not compared. The
+calibration words loaded by backdoor are written into the routed macros, and
+a replay of a unit with macros fails when a macro is clocked without
+``ce_in``. Each replay dumps the activity of the window. The routed netlists
+are not simulated inside the testbench itself, because with every unit laid
+out that build would hold the whole large netlist, whose Verilator model has
+not been built within the memory of the machines at hand.
+
+OpenSTA reads each instance's activity with its unit's routed netlist, final
+SDC and extracted parasitics at the slow corner, and fails the run when fewer
+than 95 % of the instance's flop outputs are annotated from it. The block
+figure of each mask is the sum of the parts in the following table.
+
+.. list-table:: Parts of the routed power figure
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part
+     - Figure
+   * - Unit with a layout
+     - Dynamic power of its routed netlist, with wire parasitics and the
+       unit's own clock tree, summed over its instances
+   * - Unit without a layout
+     - Dynamic power of its instances on the synthesized netlist, from the
+       reports of ``make power``, without clock tree or wire parasitics
+   * - Glue of ``btp_top``, ``btp_control``, ``btp_ingress`` and
+       ``btp_fir_array``
+     - The synthesized figure of the parent less the synthesized figures of
+       its units
+   * - Clock distribution between the units
+     - Not counted
+
+The report of ``make power`` gives the synthesized power of every RTL path
+three levels deep. Synthesis flattens some units into their parent and
+renames their combinational cells, so each such cell goes with the unit
+below its module that holds most of the flops, latches and macros that it
+drives or is driven by. A cell with a tie or with none stays with the parent,
+whose glue thus holds its own gates and the flattened cells that could not be
+placed.
+
+``make power-routed`` fails when a layout has only some of its netlist, SPEF
+and SDC, when the test or a replay fails, when a report or a section of one
+is missing or a line is not parsed, when the instances of a unit differ
+between the routed and the synthesized reports, and when fewer than 95 % of
+the flop outputs of a routed instance are annotated. A unit with none of the
+three files has no layout, and the table marks its figure as synthesized.
+
+The checks were shown able to fail in the cases of the following table. The
+two faults are deliberate test bugs, each applied to a copy of the layouts of
+the seven units laid out at the time and never to the product.
+
+.. list-table:: Deliberate test bugs for the routed power checks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Result
+   * - The SPEF of ``btp_status_regs`` removed from its layout
+     - Stopped before any run, naming the missing file
+   * - In the routed netlist of ``btp_status_regs``, the output buffer of
+       ``swap_pending`` replaced by an inverter
+     - The replay of ``btp_status_regs`` in the enabled run failed with 5,026
+       mismatching cycles of 5,027, and the target failed
+   * - The run rule of ``make power-routed`` given the name ``nomask``, which
+       is no mask of the power test
+     - The test failed on the unknown ``+power_mask`` and the run stopped
+
 Macro clocks
 ------------
 

@@ -73,6 +73,7 @@ Icarus Verilog.
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset and that no macro is clocked without `ce_in` |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
 | `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared and no macro clocked without `ce_in`, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12) |
+| `make power-routed` | The power test of `make power` on the RTL in three runs, recording the ports of every instance of each unit laid out in `PNR_WORK` (default `build/pnr`) in every cycle. Icarus replays each recording on its unit's routed netlist with every known output compared, and OpenSTA gives each instance's dynamic power with the unit's netlist, SDC and parasitics. Units without a layout and the glue in the parents take the synthesized figures of the reports of `make power` (`ROUTED_SYNTH`), so `make power` must have run first. The table names the figure used for each unit, and the clock distribution between the units is in no figure |
 
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
@@ -181,7 +182,9 @@ machine stopped for lack of memory is not counted as an attempt.
 | Issue | Reason |
 |---|---|
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. Framer, readout, peak and history reached detailed routing and were stopped, the framer after three attempts and peak and history after four, history with negative slack estimated after global route, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no routed power figure, and the power ratio stands on the synthesized netlist. |
+| Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
+| Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. Framer, readout, peak and history reached detailed routing and were stopped, the framer after three attempts and peak and history after four, history with negative slack estimated after global route, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no complete routed power figure, and the power ratio stands on the synthesized netlist. `make power-routed` counts the units without a layout from the synthesized netlist. |
 | History timing in layout | With one gate per macro, clock-tree synthesis of the history unit no longer fails, but after global route the unit has -66.6 ps of setup slack from its read-address port `hist_read_addr` into a raw-history macro clock-gate enable, and -133.8 ps of hold slack at WC from `u_raw/write_data_q` into a macro `wd_in`, with estimated parasitics (section Layout). Registering the read address inside the history before its decode, and hold buffering or a later launch of the write data, are the likely fixes. Neither is made, and no routed figure exists. |
 | Spy words near an unfreeze checked against two candidates | The specification does not give the cycle in which the first spy word after an unfreeze is written, so `spy_resume` checks each word of the two crossings around an unfreeze request against either its own crossing or the crossing it would replace. The check is per word, so a crossing recorded half from each would pass. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
