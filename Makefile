@@ -425,7 +425,8 @@ power-routed: vectors-large
 	$(PYTHON) syn/btp_routed.py prepare --pnr $(PNR_WORK) --wrappers syn/pnr --out $(ROUTED_DIR) \
 	  --units $$($(MAKE) -s --no-print-directory -C syn pnr-units)
 	$(MAKE) --no-print-directory routed-runs
-	$(MAKE) -C syn power-routed ROUTED_DIR=$(abspath $(ROUTED_DIR)) ROUTED_SYNTH=$(abspath $(ROUTED_SYNTH))
+	$(MAKE) -C syn power-routed ROUTED_DIR=$(abspath $(ROUTED_DIR)) ROUTED_SYNTH=$(abspath $(ROUTED_SYNTH)) \
+	  POWER_RUNS="$(POWER_RUNS)"
 
 routed-runs: $(foreach run,$(POWER_RUNS),$(ROUTED_DIR)/$(run)/done)
 

@@ -69,6 +69,7 @@ ROUTED_DIR   ?= $(abspath ../build/routed)
 ROUTED_SYNTH ?= $(POWER_DIR)
 
 power-routed:
+	@test -n "$(POWER_RUNS)" || (echo "POWER_RUNS must come from the top-level Makefile"; exit 1)
 	@test $(words $(SLOW_LIBS)) -eq $(LIB_COUNT) || (echo "slow-corner Liberty files missing"; exit 1)
 	@test -f $(ROUTED_DIR)/units.tsv || (echo "no routed runs in $(ROUTED_DIR)"; exit 1)
 	tail -n +2 $(ROUTED_DIR)/units.tsv | while IFS="$$(printf '\t')" read unit figure top netlist spef sdc count; do \
