@@ -83,10 +83,11 @@ def main():
     parser.add_argument("--manifest", required=True)
     parser.add_argument("--routed", required=True, help="folder of the routed runs")
     parser.add_argument("--synth", required=True, help="folder of the make power reports")
-    parser.add_argument("--runs", nargs="+", default=list(synthesized.RUNS))
+    parser.add_argument("--runs", nargs="+", required=True)
     args = parser.parse_args()
-    if tuple(args.runs) != synthesized.RUNS:
-        fail(f"runs must be {' '.join(synthesized.RUNS)}")
+    table_runs = (synthesized.REFERENCE_RUN, synthesized.TARGET_RUN, "scattered")
+    if tuple(args.runs) != table_runs:
+        fail(f"runs must be {' '.join(table_runs)}")
 
     manifest = read_manifest(args.manifest)
     if [unit["unit"] for unit in manifest] != list(UNITS):
