@@ -161,7 +161,7 @@ with slack in ps at the slow (WC) and fast (BC) corners.
 | `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,157 | 0 | 0 | 0 | +861.9 / +1099.0 | +104.4 / +65.6 | `make pnr PNR_UNIT=ctrl_tile` |
 | `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,615 | 0 | 0 | 0 | +838.6 / +1097.5 | +61.1 / +32.0 | `make pnr PNR_UNIT=ctrl_windows` |
 | `btp_ctrl_regs`, the global registers | large | 4,606 | 0 | 0 | 0 | +901.6 / +1103.0 | +68.9 / +33.8 | `make pnr PNR_UNIT=ctrl_regs` |
-| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 2,238 | 12 | 0 | 0 | +851.6 / +1114.3 | +11.6 / +21.4 | `make pnr PNR_UNIT=ingress_front` |
+| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 2,168 | 12 | 0 | 0 | +817.8 / +1072.9 | +21.2 / +22.3 | `make pnr PNR_UNIT=ingress_front` |
 | `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die for its 2,764 pins | large | 4,275 | 0 | 0 | 0 | +790.9 / +1089.7 | +64.0 / +40.6 | `make pnr PNR_UNIT=ctrl_apb` |
 | `btp_status_regs` | large | 257 | 0 | 0 | 0 | +977.1 / +1170.5 | +47.1 / +32.1 | `make pnr PNR_UNIT=status_regs` |
 | `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,031 | 0 | 0 | 0 | +751.3 / +1048.3 | +36.0 / +18.0 | `make pnr PNR_UNIT=ingress_lane` |
@@ -174,11 +174,11 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
-| framer | large | 14,864 (21,030 generic) | Three attempts. The third spread the unit over a die at 25 % utilization with a placement density of 0.40 (`syn/config.mk`): global route had no overflow (13.4 % of the routing resources used) and estimated +866.4 ps of setup slack, and the first detailed-routing pass left 4,165 violations, against 6,481 at 40 % utilization. It was stopped 60 % into the second pass (2,934 violations), after 1 hour 47 minutes of detailed routing on two threads at 7 GB, to free memory for the power run. |
-| history | large | 24,140, 17 macros (16,594 generic) | Four attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), and the second passed it with history-specific clock-tree settings and was stopped at the start of detailed routing. With one gate per macro and the per-field spy gates, the third failed detailed placement at 40 % utilization (a raw-history write-data flop found no site between the macros). The fourth, at 30 % with 5 um halos, passed clock-tree synthesis (841 hold endpoints repaired with 4,450 buffers) and global route without overflow, which estimated -66.6 ps of setup slack (from the port `hist_read_addr` through the raw-history address decode into a macro clock-gate enable) and -133.8 ps of hold slack at WC (raw-history `write_data_q` into a macro `wd_in`). It was stopped in detailed routing when this work was submitted. |
-| readout | large | 28,205, 6 macros (20,825 generic) | Reached detailed routing again on the current RTL. Global route estimated +3.2 ps of setup slack, and the first detailed-routing pass left 7,630 violations. The router was stopped twice by the machine for lack of memory (at 6.6 and 8.0 GB, while other runs shared it) and then by hand 40 % into the second pass (7,784 violations, 9.2 GB), to free memory for the CI run. |
-| peak | large | 24,279, 8 macros (24,265 generic) | With 128 macros of 512x8 the first attempt failed at the power grid and the second at detailed placement. With the 8 `fakeram7_2048x39` macros and the platform grid, the third attempt failed detailed placement at 40 % utilization (18 wire repeaters found no site between the macros). The fourth, at 30 % with 5 um macro halos, had no global-route overflow (3.4 % used), but its router took 11 GB 10 % into the first pass and was stopped to free memory for the power run. The unit has gained the per-port non-zero flags of the spy gating since. |
-| `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 42,071 generic, about 34,000 from the synthesis of the whole block (the FIR array less twelve engines) | Not laid out yet. It has 12,738 port bits, most of them the coefficients of both banks of every channel, so its die may have to be sized for the pins rather than for the cells. |
+| framer | large | 14,864 (21,030 generic) | Four attempts. The third and fourth spread the unit over a die at 25 % utilization with a placement density of 0.40 (`syn/config.mk`). Global route had no overflow and estimated +805.6 ps of setup slack (fourth attempt). The first detailed-routing pass left 5,501 violations (4,165 in the third attempt, 6,481 at 40 % utilization), and 40 % into the second pass 4,357 remained. Each pass took 35 to 80 minutes on three threads at 7 to 8 GB, and both attempts were stopped in the second pass, the third to free memory for a power run and the fourth at the end of this work. A run that the machine stopped for lack of memory in between is not counted. |
+| history | large | 24,140, 17 macros (16,594 generic) | Six attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), the second was stopped at the start of detailed routing, and the third failed detailed placement at 40 % utilization. The fourth, at 30 % with 5 um halos, estimated -66.6 ps of setup and -133.8 ps of hold slack after global route. The fifth, with x4 macro clock gates and timing repair after global route, closed setup (+11.4 ps estimated) but the hold repair after global route stopped improving at -62.6 ps into a raw-history `wd_in`, while it kept adding buffers. The sixth repaired hold with a 150 ps margin from clock-tree synthesis on and stalled at the same kind of endpoint with 7,854 buffers; the readout unit showed that this margin runs into the resizer's limit on buffer count. The history RTL then changed (crossings cut by a re-lock, early raw unfreeze), so no attempt exists on the current RTL. |
+| readout | large | 25,450 instances, 6 macros (20,825 generic) | Three attempts on the current RTL. With x4 macro clock gates and timing repair after global route, global route estimated +115.9 ps of setup slack (+3.2 ps before) with hold repaired, and the first detailed-routing pass left 9,970 violations (7,630 in the previous attempt) at 9.1 GB. It was stopped 30 % into the second pass (7,645) at the end of this work. Runs that the machine stopped for lack of memory are not counted. |
+| peak | large | 24,279, 8 macros (24,265 generic) | Five attempts. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. Its global route had shown macro clock edges of up to 852 ps behind the x1 gates and -105.4 ps of hold. The fifth, with x4 macro clock gates and timing repair after global route, removed both (hold +20.0 ps, no macro clock over the 320 ps slew limit) but estimated -6.1 ps of setup slack, and was not routed, for lack of memory and time. |
+| `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 57,481 instances after placement setup (42,071 generic) | One attempt, on a fixed 360 um die for its 12,738 pins (6,159 um2 of cells, 5 % utilization). It was stopped after about 80 minutes in timing-driven global placement, to free memory for the framer and readout routers. |
 
 ## Known issues
 
@@ -187,11 +187,11 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. Framer, readout, peak and history reached detailed routing and were stopped, the framer after three attempts and peak and history after four, history with negative slack estimated after global route, and the FIR feed has not been laid out (section Layout). Their routers need 7 to 11 GB each, so they must run one or two at a time on a machine kept free of other large runs. Without a layout of every unit there is no complete routed power figure, and the power ratio stands on the synthesized netlist. `make power-routed` counts the units without a layout from the synthesized netlist. |
-| History timing in layout | With one gate per macro, clock-tree synthesis of the history unit no longer fails, but after global route the unit has -66.6 ps of setup slack from its read-address port `hist_read_addr` into a raw-history macro clock-gate enable, and -133.8 ps of hold slack at WC from `u_raw/write_data_q` into a macro `wd_in`, with estimated parasitics (section Layout). Registering the read address inside the history before its decode, and hold buffering or a later launch of the write data, are the likely fixes. Neither is made, and no routed figure exists. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. The framer (four attempts), history (six), readout (three), peak (five) and the FIR feed (one) did not complete (section Layout). The framer and readout routers left thousands of violations after their first passes, at 35 to 80 minutes a pass and 7 to 9 GB, peak estimated -6.1 ps of setup after global route, the history hold repair into the macro `wd_in` pins reached the resizer's buffer limit, and the FIR feed stopped in placement. `make power-routed` counts the units without a layout from the synthesized netlist. |
+| History hold in layout | After global route, the macro clock pins of the raw history lag the write-data flops by up to about 150 ps more than clock-tree synthesis estimated, because the clock gate of each macro is placed away from its macro, and the hold repair after global route stalled at -62.6 ps into a raw-history `wd_in` pin. Repairing hold with a 150 ps margin from clock-tree synthesis on reached the resizer's limit on buffer count. Placing each macro gate beside its macro, or launching the write data from a later clock, are the likely fixes. Neither is made (section Layout). |
 | Raw unfreeze next to a crossing start, two corners | An unfreeze with its access cycle at T(n) - 1 or T(n) starts recording with crossing n. When the last copy of an earlier event ends in the access cycle itself, or an accept is dropped in the cycle before the unfreeze reaches the history (a re-lock corner), it starts with crossing n + 1 instead. The reference model accepts either crossing in these two corners, and no test reaches them. An unfreeze that meets a re-locking phase 0 is not tested. |
 | Freeze and unfreeze at a re-lock not tested | A freeze whose crossing `a + 1` a re-lock keeps from being recorded whole, and a spy unfreeze whose crossing is cut or kept from the FIR engines, follow the rules of the interface specification (section Crossings cut by a re-lock), and the reference model applies them. No test places a freeze or an unfreeze on such a crossing. `spy_resume` re-locks only while both histories record. |
-| Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. In the history layout, clock-tree synthesis closed hold into all 663 macro `wd_in` pins (worst +18.1 ps at BC, estimated parasitics), but no routed figure exists. |
+| Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Clock-tree synthesis of the history unit closes it with estimated parasitics, but no routed figure exists (see History hold in layout). |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
