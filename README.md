@@ -121,11 +121,11 @@ The figures below were measured with the make target named in each row.
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
 | Cells and macros, large build after synthesis | | 569,035 cells and 43 fakeram macros (control 288,915 with its 64 configuration tiles, FIR 136,657, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,733 with 17, framer 15,492, top level 164) | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one x4 clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the current RTL passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large netlist of the current RTL passes in the same way: 319 cycles, 43 of 43 macros counted, no edge without `ce_in`, 31 edges in reset to an unknown level | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 20 min of wall-clock time and at most 3.8 GB (3,769,536 kB resident) | `make netlist-test NETLIST_BUILD=small` |
-| Setup slack before placement, data pins, small build, 440 MHz | not negative | +437.6 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates, on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. The worst path into a flop or macro data pin has +518.0 ps (the same path into `ce_in`). Hold is +12.6 ps at the slow corner (`adc_data` into the ingress lane input register) and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
-| Cells and macros, small build after synthesis | | 184,309 cells and 33 fakeram macros (control 76,489, FIR 36,788, readout 25,644 with 6 macros, ingress 16,990 with 12, history 15,234 with 13, peak 7,835 with 2, framer 5,165, top level 164) | `make synth BTP_BUILD=small` |
+| Setup slack before placement, data pins, small build, 440 MHz | not negative | +395.3 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates (x4 cells), on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. Hold is +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 182,628 cells and 33 fakeram macros (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
 | Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist of the current RTL (569,035 cells), without clock tree or wire parasitics. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
 | Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
 
