@@ -126,7 +126,7 @@ The figures below were measured with the make target named in each row.
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 20 min of wall-clock time and at most 3.8 GB (3,769,536 kB resident) | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +395.3 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates (x4 cells), on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. Hold is +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 182,628 cells and 33 fakeram macros (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
-| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist of the current RTL (569,035 cells), without clock tree or wire parasitics. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
+| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
 | Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
 
 ## Layout
