@@ -128,6 +128,7 @@ The figures below were measured with the make target named in each row.
 | Cells and macros, small build after synthesis | | 182,628 cells and 33 fakeram macros (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
 | Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
 | Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
+| Dynamic power with channels 16 to 63 masked, with the routed units | below 40 % of all enabled, on the routed netlist | 36.4 % (14.98 mW masked, 41.19 mW enabled), with 9 of the 14 layout units routed: the 12 FIR engines, the 8 ingress lanes, the ingress front, the 64 configuration tiles, the APB slave, the global registers, the memory windows, the status registers and the crossing timer. Each of their instances was replayed at its ports on its unit's routed netlist, with every known output compared in every cycle (90 replays for each of the three masks, all passed, after the RTL power test passed), and read into OpenSTA with its extracted parasitics, 100 % of flop outputs annotated. Framer, history, readout, peak and the FIR feed (26.0 mW of the enabled figure) are counted from the synthesized-netlist figures of the power row above. A routed unit includes its own clock tree (the 64 tiles take 0.556 mW, against 0.064 mW synthesized), and the clock distribution between units is in no figure. The scattered mask gives 68.7 %, for information | `make power-routed` |
 
 ## Layout
 
