@@ -79,6 +79,9 @@ export CORE_AREA                = 1.08 1.08 78.92 78.92
 else ifeq ($(BTP_UNIT),fir_feed)
 export DIE_AREA                 = 0 0 360 360
 export CORE_AREA                = 1.08 1.08 358.92 358.92
+# Timing-driven global placement spent over an hour on the virtual repair of
+# the feed's 56,000 nets, so its placement is driven by routability alone
+export GPL_TIMING_DRIVEN        = 0
 else
 export CORE_UTILIZATION        ?= 40
 endif
