@@ -123,7 +123,7 @@ The figures below were measured with the make target named in each row.
 | Cells and macros, large build after synthesis | | 569,035 cells and 43 fakeram macros (control 288,915 with its 64 configuration tiles, FIR 136,657, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,733 with 17, framer 15,492, top level 164) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one x4 clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the current RTL passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large netlist of the current RTL passes in the same way: 319 cycles, 43 of 43 macros counted, no edge without `ce_in`, 31 edges in reset to an unknown level | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
-| Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 20 min of wall-clock time and at most 3.8 GB (3,769,536 kB resident) | `make netlist-test NETLIST_BUILD=small` |
+| Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 24 min of wall-clock time and at most 3.7 GB (3,734,832 kB resident) on a shared machine | `make netlist-test NETLIST_BUILD=small` |
 | Setup slack before placement, data pins, small build, 440 MHz | not negative | +395.3 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates (x4 cells), on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. Hold is +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 182,628 cells and 33 fakeram macros (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
 | Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
@@ -193,7 +193,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Raw unfreeze next to a crossing start, two corners | An unfreeze with its access cycle at T(n) - 1 or T(n) starts recording with crossing n. When the last copy of an earlier event ends in the access cycle itself, or an accept is dropped in the cycle before the unfreeze reaches the history (a re-lock corner), it starts with crossing n + 1 instead. The reference model accepts either crossing in these two corners, and no test reaches them. An unfreeze that meets a re-locking phase 0 is not tested. |
 | Freeze and unfreeze at a re-lock not tested | A freeze whose crossing `a + 1` a re-lock keeps from being recorded whole, and a spy unfreeze whose crossing is cut or kept from the FIR engines, follow the rules of the interface specification (section Crossings cut by a re-lock), and the reference model applies them. No test places a freeze or an unfreeze on such a crossing. `spy_resume` re-locks only while both histories record. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Clock-tree synthesis of the history unit closes it with estimated parasitics, but no routed figure exists (see History hold in layout). |
-| Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 minutes and 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
+| Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant 23 survives | For N = 4 the mutant reads the unused second word of each group, so some data slots leave one frame later with the same content and order. The specification leaves slot readiness free, so no test can kill it, and eqy cannot prove it equivalent because it is not. |
 | Formal proofs cut the data paths | The readout proofs leave out the history and the sample data, the framer proofs leave out energy values, and the FIR proofs leave out the sample windows. The 48-crossing copy bound of the large build is checked in simulation only, and the formal bound of 14 crossings assumes no resync. Delivery of every event within 103 crossings is argued from three readout proofs in the small build, not proved as one property, and the large build has no such bound. The APB bounds of the LUT and the histories assume acknowledge times of those memories that no proof checks. |
