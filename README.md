@@ -120,7 +120,7 @@ The figures below were measured with the make target named in each row.
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
-| Cells and macros, large build after synthesis | | 569,035 cells and 43 fakeram macros (control 288,915 with its 64 configuration tiles, FIR 136,657, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,733 with 17, framer 15,492, top level 164) | `make synth` |
+| Cells and macros, large build after synthesis | | 569,349 cells and 43 fakeram macros (control 288,832 with its 64 configuration tiles, FIR 137,179, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,604 with 17, framer 15,492, top level 168) | `make synth` |
 | Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one x4 clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
 | Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the current RTL passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large netlist of the current RTL passes in the same way: 319 cycles, 43 of 43 macros counted, no edge without `ce_in`, 31 edges in reset to an unknown level | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 24 min of wall-clock time and at most 3.7 GB (3,734,832 kB resident) on a shared machine | `make netlist-test NETLIST_BUILD=small` |
