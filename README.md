@@ -179,7 +179,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | history | large | 24,140, 17 macros (16,594 generic) | Six attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), the second was stopped at the start of detailed routing, and the third failed detailed placement at 40 % utilization. The fourth, at 30 % with 5 um halos, estimated -66.6 ps of setup and -133.8 ps of hold slack after global route. The fifth, with x4 macro clock gates and timing repair after global route, closed setup (+11.4 ps estimated) but the hold repair after global route stopped improving at -62.6 ps into a raw-history `wd_in`, while it kept adding buffers. The sixth repaired hold with a 150 ps margin from clock-tree synthesis on and stalled at the same kind of endpoint with 7,854 buffers; the readout unit showed that this margin runs into the resizer's limit on buffer count. The history RTL then changed (crossings cut by a re-lock, early raw unfreeze), so no attempt exists on the current RTL. |
 | readout | large | 25,450 instances, 6 macros (20,825 generic) | Three attempts on the current RTL. With x4 macro clock gates and timing repair after global route, global route estimated +115.9 ps of setup slack (+3.2 ps before) with hold repaired, and the first detailed-routing pass left 9,970 violations (7,630 in the previous attempt) at 9.1 GB. It was stopped 30 % into the second pass (7,645) at the end of this work. Runs that the machine stopped for lack of memory are not counted. |
 | peak | large | 24,279, 8 macros (24,265 generic) | Five attempts. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. Its global route had shown macro clock edges of up to 852 ps behind the x1 gates and -105.4 ps of hold. The fifth, with x4 macro clock gates and timing repair after global route, removed both (hold +20.0 ps, no macro clock over the 320 ps slew limit) but estimated -6.1 ps of setup slack, and was not routed, for lack of memory and time. |
-| `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 57,481 instances after placement setup (42,071 generic) | One attempt, on a fixed 360 um die for its 12,738 pins (6,159 um2 of cells, 5 % utilization). It was stopped after about 80 minutes in timing-driven global placement, to free memory for the framer and readout routers. |
+| `btp_fir_feed`, the sample windows, schedule and job selection of the FIR array | large | 57,481 instances after placement setup (42,071 generic) | Two attempts, on a fixed 360 um die for its 12,738 pins (6,159 um2 of cells, 5 % utilization). The first was stopped after about 80 minutes in timing-driven global placement, to free memory for the framer and readout routers. The second, without the timing-driven mode, ran global placement for 35 minutes (3,320 iterations) with its overflow stuck near 0.61, and was stopped at the end of this work. A die sized for the pins leaves the cells far from most of them, so splitting the coefficient selection from the sample windows, or taking the coefficients over a narrower port, is the likely way on. |
 
 ## Known issues
 
@@ -190,7 +190,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. The framer (four attempts), history (six), readout (three), peak (five) and the FIR feed (one) did not complete (section Layout). The framer and readout routers left thousands of violations after their first passes, at 35 to 80 minutes a pass and 7 to 9 GB, peak estimated -6.1 ps of setup after global route, the history hold repair into the macro `wd_in` pins reached the resizer's buffer limit, and the FIR feed stopped in placement. `make power-routed` counts the units without a layout from the synthesized netlist. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build. Nine units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane and the ingress front with its 12 macros. Every part of control and of the ingress is thus laid out, apart from the gates in `btp_control` that add a refused test-memory access to the APB response. The framer (four attempts), history (six), readout (three), peak (five) and the FIR feed (two) did not complete (section Layout). The framer and readout routers left thousands of violations after their first passes, at 35 to 80 minutes a pass and 7 to 9 GB, peak estimated -6.1 ps of setup after global route, the history hold repair into the macro `wd_in` pins reached the resizer's buffer limit, and the FIR feed stopped in placement. `make power-routed` counts the units without a layout from the synthesized netlist. |
 | History hold in layout | After global route, the macro clock pins of the raw history lag the write-data flops by up to about 150 ps more than clock-tree synthesis estimated, because the clock gate of each macro is placed away from its macro, and the hold repair after global route stalled at -62.6 ps into a raw-history `wd_in` pin. Repairing hold with a 150 ps margin from clock-tree synthesis on reached the resizer's limit on buffer count. Placing each macro gate beside its macro, or launching the write data from a later clock, are the likely fixes. Neither is made (section Layout). |
 | Raw unfreeze next to a crossing start, two corners | An unfreeze with its access cycle at T(n) - 1 or T(n) starts recording with crossing n. When the last copy of an earlier event ends in the access cycle itself, or an accept is dropped in the cycle before the unfreeze reaches the history (a re-lock corner), it starts with crossing n + 1 instead. The reference model accepts either crossing in these two corners, and no test reaches them. An unfreeze that meets a re-locking phase 0 is not tested. |
 | Freeze and unfreeze at a re-lock not tested | A freeze whose crossing `a + 1` a re-lock keeps from being recorded whole, and a spy unfreeze whose crossing is cut or kept from the FIR engines, follow the rules of the interface specification (section Crossings cut by a re-lock), and the reference model applies them. No test places a freeze or an unfreeze on such a crossing. `spy_resume` re-locks only while both histories record. |
