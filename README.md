@@ -89,19 +89,20 @@ most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME are given in
 the following table, both on the RTL and testbench that this README describes.
-The two-core run was limited by `taskset -c 0,1` while a layout ran on the
-other cores. The eight-core run used every core of the same machine while
-layouts and a power run shared it.
+The two-core run was limited by `taskset -c 0,1`, and the eight-core run used
+every core of the same machine. The two runs overlapped for most of the
+two-core run's mutant step, which made that step about three times as long as
+in the run before.
 
 | Step | 2 cores | 8 cores | Result |
 |---|---|---|---|
-| `lint` | 20 s | 27 s | passed |
-| `elab` | 24 s | 23 s | passed |
-| `test` (coverage builds) | 533 s | 274 s | 74 of 74 runs passed |
-| `coverage` | 1 s | 1 s | passed. Lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 78 of 78 (large) and 73 of 73 (small) |
-| `formal` | 59 s | 63 s | passed, 17 of 17 tasks |
-| `mutants` | 653 s | 249 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
-| Total | 1,290 s (21.5 min) | 638 s (10.6 min) | |
+| `lint` | 25 s | 30 s | passed |
+| `elab` | 29 s | 30 s | passed |
+| `test` (coverage builds) | 724 s | 369 s | 96 of 96 runs passed |
+| `coverage` | 1 s | 2 s | passed. Lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 78 of 78 (large) and 73 of 73 (small) |
+| `formal` | 101 s | 66 s | passed, 17 of 17 tasks |
+| `mutants` | 1,963 s | 769 s | passed: 26 killed, 1 proved equivalent, 2 waived, 1 listed |
+| Total | 2,843 s (47.4 min) | 1,266 s (21.1 min) | |
 
 ## Measured results
 
@@ -114,9 +115,9 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| RTL line and branch coverage, both builds | 90 % each | lines 97.9 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
+| RTL line and branch coverage, both builds | 90 % each | lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 78 (large), 73 of 73 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 63 s with 2 jobs | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 66 s | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
