@@ -117,7 +117,7 @@ The figures below were measured with the make target named in each row.
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | RTL line and branch coverage, both builds | 90 % each | lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), no exclusions, in the CI run above | `make coverage` |
 | Cover points of the test plan | every point hit | 78 of 78 (large), 73 of 73 (small) | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 66 s | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 66 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
