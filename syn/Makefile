@@ -99,6 +99,10 @@ PNR_UNIT  ?= $(PNR_UNITS)
 PNR_CORES ?= 3
 PNR_WORK   = $(abspath ../build/pnr)
 
+# The FIR feed is laid out at the small build's size, which the flow places
+# and routes, where the large feed with its 12,738 pins did not converge
+PNR_BUILD_fir_feed ?= small
+
 pnr_build = $(or $(PNR_BUILD_$(1)),$(BTP_BUILD))
 pnr_dir   = $(PNR_WORK)/$(1)/results/asap7/btp_$(call pnr_build,$(1))_$(1)/base
 pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
