@@ -537,8 +537,38 @@ the last word of a crossing and starts with the first word of a crossing, so a
 ring position never holds words of two crossings. A re-lock is the only event
 that cuts a crossing, and section Crossings cut by a re-lock gives its effect.
 
-APB reads a history only while its status shows it frozen. A read of a
-recording history completes with PSLVERR, and a history read has ``pready``
+APB reads a history only while it is frozen. A history read is decided first
+by the frozen status of its history in its first access cycle ``A``, which is
+the value that a ``STATUS`` read with its setup cycle in ``A`` returns. If the
+status is clear, the read completes with PSLVERR in cycle ``A + 1``. If it is
+set, the read takes its word in a later cycle ``g``, and the status in cycle
+``g`` decides the outcome. When the status is still set in ``g``, the read
+returns the word that the frozen history holds (zero when its map bit is
+clear). When an unfreeze has cleared it by ``g``, the read completes with
+PSLVERR and returns no data. Cycle ``g`` and the cycle of ``pready`` are given
+in the following table.
+
+.. table:: History reads of a frozen history
+
+   ========  ==============================================  ===============  ==========================
+   History   Cycle ``g`` in which the word is taken          ``pready``       PSLVERR when ``A`` is
+   ========  ==============================================  ===============  ==========================
+   Raw       First cycle after ``A`` that lies in            ``g + 3``        ``T(n-1) + BEATS + 1`` to
+             ``T(m) + 2`` to ``T(m) + BEATS + 1`` of a                         ``T(n) + 1``
+             crossing ``m``
+   Spy       ``A + 2``                                       ``A + 5``        ``T(n) + 13`` or
+                                                                              ``T(n) + 14``
+   ========  ==============================================  ===============  ==========================
+
+In the last column ``n`` is the crossing with which the unfreeze restarts
+recording, so ``STATUS.RAW_FROZEN`` is clear from ``T(n) + 2`` and
+``STATUS.SPY_FROZEN`` from ``T(n) + 15``. The column follows from the second
+one when no re-lock is near, and a read with an earlier ``A`` returns its
+word. A re-lock that starts crossing ``m + 1`` before ``T(m) + BEATS + 1``
+ends the raw cycles of crossing ``m`` at ``T(m + 1)``. A freeze or trigger never
+changes a read whose status was decided in ``A``. For a read held back by a
+request that ``presetn`` cut (section Clocks and resets), the cycle in which it
+starts the memory takes the place of ``A``. Every history read has ``pready``
 high at most 16 cycles after its first access cycle.
 ``RAW_POS`` and ``SPY_POS`` give the ring position and crossing number of the
 last crossing recorded, so software can find a crossing in the ring.
