@@ -285,6 +285,15 @@ the access cycle of the write, so both outputs of a crossing always use one
 bank. A second request while one is pending has no further effect. The bank of
 each crossing is sent in its frame header.
 
+Crossing ``n`` takes the bank that is active in cycle ``T(n) + 5``, its first
+schedule cycle, for both outputs and for its frame header. A swap that applies
+to crossing ``n`` makes the other bank active from that cycle. ``presetn`` low
+in cycle ``c`` makes bank 0 active from cycle ``c + 1``. Crossing ``n``
+therefore has bank 0 when ``presetn`` is low in any cycle from ``T(n - 1) + 5``
+to ``T(n) + 4``, unless a swap request with a later access cycle applies to
+``n``. A ``presetn`` that is first low at ``T(n) + 5`` or later leaves crossing
+``n`` the bank it had and acts from crossing ``n + 1``.
+
 The peak decision of the first crossing after a swap compares outputs of both
 banks. This is intended and is not suppressed.
 
