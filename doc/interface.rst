@@ -837,6 +837,17 @@ flags are cleared by ``rst_n``.
    19     PLAYBACK_ARMED      RO      A test pulse will start a playback run
    =====  ==================  ======  ==============================================
 
+``STATUS.LOCKED`` is set from cycle ``T(l) + 2``, where ``l`` is the crossing
+whose strobe locks the timer, and is clear from the cycle after a cycle with
+``rst_n`` low. ``XING_NUM`` holds the number of crossing ``n`` from cycle
+``T(n) + 2`` up to and including cycle ``T(n + 1) + 1``, and 0 from the cycle
+after a cycle with ``rst_n`` low until the locking crossing sets its number.
+For a re-locking crossing ``T(r)`` is the cycle of its strobe.
+``STATUS.BANK`` is the active bank of section Coefficient banks, so it changes
+in cycle ``T(n) + 5`` for a swap that applies to crossing ``n``, and is 0 from
+cycle ``c + 1`` after ``presetn`` is low in cycle ``c``. A read returns each of
+these fields as it is in the access cycle of the read.
+
 Channel registers
 -----------------
 
@@ -883,10 +894,12 @@ unmapped and completes with PSLVERR.
 
 A calibration LUT access has ``pready`` high at most ``LUT_ACCESS_MAX`` = 16
 cycles after its first access cycle, because it waits for an idle cycle of its
-bank. A write is performed before ``pready`` rises. A chain read of an entry
-of that word in the same crossing may see the old or the new value, and every
-chain read after ``pready`` sees the new value. A LUT access while ``rst_n`` is
-low completes with PSLVERR.
+bank. A write is performed before ``pready`` rises. It applies to the energy
+of channel ``c`` in crossing ``n`` when its ``pready`` is high in cycle
+``T(n) + 13 + s`` or earlier, where ``s`` is the schedule cycle of the
+channel's job ``2c + 1``, and that energy takes the old value of the entry when
+``pready`` comes later. A LUT access while ``rst_n`` is low completes with
+PSLVERR.
 
 Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
 
@@ -906,6 +919,7 @@ before the cycle given.
    MASK, PEDESTAL, PHASE_SEL, DELAY            ``T(n) + k``
    Coefficients (job in schedule cycle s)      ``T(n) + 4 + s``
    SCALE                                       ``T(n) + 10 + s``
+   Calibration LUT (cycle with ``pready``)     ``T(n) + 13 + s``
    BANK_SWAP                                   ``T(n) + 3``
    LANE_MODE, LANE_CONST                       ``frame_start - 4``
    ORBIT_LEN, BCR_OFFSET                       ``T(n) - 1``
@@ -936,7 +950,7 @@ following table.
    Case                                            Outcome
    ==============================================  ==================================================
    APB LUT access and chain read, one bank         The chain read keeps its cycle, the APB access waits
-   APB LUT write and chain read, one entry         Old or new value in that crossing, new afterwards
+   APB LUT write and chain read, one entry         New value if ``pready`` is at or before ``T(n) + 13 + s``, else old
    Coefficient write to the active bank            Applies from the next job of that channel
    Two bank-swap requests before the boundary      One swap
    Command error and resync in one cycle           Both ignored, error counted
