@@ -13,6 +13,7 @@ rtl/if/btp_slot_if.sv
 rtl/if/btp_raw_ctrl_if.sv
 rtl/if/btp_play_if.sv
 rtl/lib/btp_clock_gate.sv
+rtl/lib/btp_lockup_latch.sv
 rtl/lib/btp_regfile.sv
 rtl/lib/btp_sram_sp.sv
 rtl/lib/btp_tmr_copy.sv

@@ -40,3 +40,28 @@ report_wns -digits 1 >> $report
 report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
 report_worst_slack -min -digits 1 >> $report
+
+# The lockup latches of the RAM wrapper borrow time at their D pins, where
+# slack then reads 0. Setup is judged at every other endpoint, the macro pins
+# behind the latches included.
+set latch_pins [all_registers -level_sensitive -data_pins]
+if {[llength $latch_pins] > 0} {
+  set worst ""
+  foreach endpoints [list [all_registers -edge_triggered -data_pins] [all_outputs] \
+                       [get_pins -quiet -hierarchical -filter "name == ENA" *]] {
+    if {[llength $endpoints] == 0} {
+      continue
+    }
+    set slack [get_property [lindex [find_timing_paths -path_delay max -to $endpoints] 0] slack]
+    if {$worst == "" || $slack < $worst} {
+      set worst $slack
+    }
+  }
+  set into [get_property [lindex [find_timing_paths -path_delay max -to $latch_pins] 0] slack]
+  report_checks -path_delay max -to $latch_pins -digits 1 >> $report
+  set out [open $report a]
+  puts $out [format "lockup latches %d" [llength $latch_pins]]
+  puts $out [format "worst slack max past latches %.1f" $worst]
+  puts $out [format "worst slack max into latches %.1f" $into]
+  close $out
+}

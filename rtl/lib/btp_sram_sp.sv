@@ -65,17 +65,28 @@ module btp_sram_sp #(
 
     // The macro Liberty charges power on every clock edge, whatever ce_in
     // says, so only the row accessed is clocked. Every macro has a gate of its
-    // own that can be placed beside it. A gate shared by a row drove macros
-    // spread over the die, and their clock then lagged the write-data flops
-    // far enough to break hold. ce_in follows the access as well, so that a
-    // gate opened without an access shows as an edge without ce_in.
+    // own that can be placed beside it. ce_in follows the access as well, so
+    // that a gate opened without an access shows as an edge without ce_in.
+    //
+    // The macro clock arrives 100 to 150 ps after the launching flops in
+    // layout, against a 50 ps macro hold time, and repairing that hold on
+    // thousands of pins stalled. Every macro input therefore passes a lockup
+    // latch, closed through the high phase by an x1 logic gate on the same
+    // enable. Clock-tree synthesis balances that gate with the launching
+    // flops, so the pins hold until the falling edge wherever the macro gate
+    // sits.
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_en;
 
       assign row_en = chip_en && (row_sel == ROW_W'(row));
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        logic macro_clk;
+        logic                   macro_clk;
+        logic                   latch_clk;
+        logic                   macro_ce;
+        logic                   macro_we;
+        logic [TILE_ADDR_W-1:0] macro_addr;
+        logic [ TILE_WIDTH-1:0] macro_data;
 
         btp_clock_gate #(
             .MACRO_DRIVE(1'b1)
@@ -85,40 +96,55 @@ module btp_sram_sp #(
             .gated_clk(macro_clk)
         );
 
+        // Macro pin latches
+        btp_clock_gate u_latch_gate (
+            .clk      (clk),
+            .enable   (row_en),
+            .gated_clk(latch_clk)
+        );
+
+        btp_lockup_latch #(
+            .WIDTH(TILE_ADDR_W + TILE_WIDTH + 2)
+        ) u_lockup (
+            .clk     (latch_clk),
+            .data_in ({row_en, write_en, tile_addr, write_wide[col*TILE_WIDTH+:TILE_WIDTH]}),
+            .data_out({macro_ce, macro_we, macro_addr, macro_data})
+        );
+
         if (MACRO == 0) begin : g_512x8
           fakeram_512x8 u_macro (
               .clk    (macro_clk),
-              .ce_in  (row_en),
-              .we_in  (write_en),
-              .addr_in(tile_addr),
-              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (macro_ce),
+              .we_in  (macro_we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_data),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (MACRO == 1) begin : g_128x64
           fakeram7_128x64 u_macro (
               .clk    (macro_clk),
-              .ce_in  (row_en),
-              .we_in  (write_en),
-              .addr_in(tile_addr),
-              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (macro_ce),
+              .we_in  (macro_we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_data),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else if (MACRO == 3) begin : g_256x32
           fakeram7_256x32 u_macro (
               .clk    (macro_clk),
-              .ce_in  (row_en),
-              .we_in  (write_en),
-              .addr_in(tile_addr),
-              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (macro_ce),
+              .we_in  (macro_we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_data),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end else begin : g_2048x39
           fakeram7_2048x39 u_macro (
               .clk    (macro_clk),
-              .ce_in  (row_en),
-              .we_in  (write_en),
-              .addr_in(tile_addr),
-              .wd_in  (write_wide[col*TILE_WIDTH+:TILE_WIDTH]),
+              .ce_in  (macro_ce),
+              .we_in  (macro_we),
+              .addr_in(macro_addr),
+              .wd_in  (macro_data),
               .rd_out (tile_data[row][col*TILE_WIDTH+:TILE_WIDTH])
           );
         end
