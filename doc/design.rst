@@ -7,7 +7,7 @@ Bariloche-TPG Design Description
 Structure
 =========
 
-The block is built from seven units and four leaf wrappers. Units connect
+The block is built from seven units and five leaf wrappers. Units connect
 through SystemVerilog interfaces with modports, and ``btp_top`` has flat ports
 only. The units are listed in the following table.
 
@@ -70,6 +70,8 @@ listed in the following table.
                           memory, which is read in most cycles of a run).
    ``btp_regfile``        1R1W flop array, each row clock-gated by its write enable
    ``btp_clock_gate``     Latch-based clock gate, ICG cell for synthesis
+   ``btp_lockup_latch``   Latches transparent while their clock is low, in front of
+                          the macro pins
    ``btp_tmr_reg``        Three copies, majority voter, scrub and mismatch flag
    =====================  =============================================================
 
@@ -119,6 +121,34 @@ accessed is clocked and each gate can be placed beside its macro. The macro
 Liberty charges power on every clock edge, whatever ``ce_in`` says, which is
 why the clock is gated rather than only the chip enable. The row of the last
 access is registered and selects the read data.
+
+Every input of a macro (``ce_in``, ``we_in``, ``addr_in`` and ``wd_in``) passes a
+lockup latch of ``btp_lockup_latch``, which is transparent while its clock is
+low. The latches of one macro are clocked by an x1 logic clock gate with the
+same enable as the macro gate. In layout the macro clock, behind its own x4
+gate, arrives 100 to 150 ps after the clock of the flops that launch the macro
+inputs. The macro hold time is 50 ps and the flop clock-to-output is 47.7 ps at
+the fast corner, so the paths into the macro pins missed hold, and hold
+repair on thousands of ``wd_in`` and ``addr_in`` pins of the history unit did
+not converge. The logic gate is an ordinary sink of the clock tree, so
+clock-tree synthesis balances the latches with the launching flops. A latch
+closes at the rising edge that ends an access and opens again at the falling
+edge, so the macro pins hold their values for half a cycle after the macro
+edge, wherever the macro gate is placed. Hold is then checked at the latch, as
+for any flop. The latches are clocked only in access cycles, and stay
+transparent in the others. In synthesis they map to the platform latch
+``DLLx1_ASAP7_75t_R`` through the flow's latch map, 1,609 of them in the small
+build.
+
+A path that reaches a latch after its falling edge borrows time from the
+macro side, so OpenSTA gives a slack of 0 at the latch and checks the rest of
+the path at the macro pin. ``make synth`` therefore also reports the worst
+setup slack over every endpoint other than the latches. In
+``make synth BTP_BUILD=small`` the latches borrow at most 463.1 ps of the
+1,104.8 ps allowed at the slow corner, on the chip enable of the
+derandomizer, and the macro pin behind that latch keeps +548.0 ps. Hold into
+the macro pins is +1,097.5 ps at the fast corner, where it was -22.3 ps with
+the pins driven straight from flops.
 
 The macro of row ``r`` and column ``c`` is the instance
 ``g_macro.g_row[r].g_col[c].g_<shape>.u_macro`` of the wrapper, for example

@@ -414,3 +414,31 @@ the cases of the following table.
      - The position lag is one crossing more when schedule cycle 0 arrives
        in phase 0 or 1.
      - ``spy_resume`` (re-lock in old-timing phase 1), ``a_spy_start_crossing``
+
+A review of the timing of the RAM macros against the layout attempts found the
+case of the following table.
+
+.. list-table:: Review of the macro timing
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - Hold into macro pins behind a late gated clock. In layout the clock of
+       a macro, behind its own x4 gate, arrives 100 to 150 ps after the clock
+       of the flops that launch its inputs, against a macro hold time of
+       50 ps and a flop clock-to-output of 47.7 ps. ``make synth`` showed
+       -22.3 ps of hold at the fast corner into the ``wd_in`` pin of a
+       ``fakeram7_2048x39``, and the hold repair of the history layout into
+       thousands of ``wd_in`` and ``addr_in`` pins stalled.
+     - Serious
+     - Every macro input passes a lockup latch that is transparent while its
+       clock is low, clocked by an x1 logic gate on the access enable of the
+       macro gate. The pins hold until the falling edge after the macro
+       edge, wherever the macro gate is placed.
+     - ``make synth`` (hold at the fast corner into the macro pins) and
+       ``make test-asap7``. ``make pnr`` of history is not yet run on it
