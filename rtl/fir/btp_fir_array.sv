@@ -21,18 +21,20 @@ module btp_fir_array (
   logic [NUM_ENGINES-1:0][TAPS-1:0][  COEF_W-1:0] job_coef;
 
   btp_fir_feed u_feed (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing       (timing),
-      .cfg          (cfg),
-      .samples      (samples),
-      .job_valid    (job_valid),
-      .job_sample   (job_sample),
-      .job_sat      (job_sat),
-      .job_coef     (job_coef),
-      .result_active(results.active),
-      .result_sched (results.sched),
-      .result_slot  (results.slot)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .timing            (timing),
+      .cfg               (cfg),
+      .samples           (samples),
+      .job_valid         (job_valid),
+      .job_sample        (job_sample),
+      .job_sat           (job_sat),
+      .job_coef          (job_coef),
+      .result_active     (results.active),
+      .result_sched      (results.sched),
+      .result_slot       (results.slot),
+      .result_next_active(results.next_active),
+      .result_next_sched (results.next_sched)
   );
 
   // ---------------------------------------------------------------------------

@@ -17,10 +17,12 @@ module btp_fir_feed
     output logic [NUM_ENGINES-1:0]                         job_sat,
     output logic [NUM_ENGINES-1:0][TAPS-1:0][  COEF_W-1:0] job_coef,
 
-    // Result tags, aligned with the engine outputs
+    // Result tags, aligned with the engine outputs, and those of the next cycle
     output logic               result_active,
     output logic [SCHED_W-1:0] result_sched,
-    output logic [ SLOT_W-1:0] result_slot
+    output logic [ SLOT_W-1:0] result_slot,
+    output logic               result_next_active,
+    output logic [SCHED_W-1:0] result_next_sched
 );
 
   localparam int unsigned LAST_SCHED = SCHED_CYCLES - 1;
@@ -201,7 +203,10 @@ module btp_fir_feed
   end
 
   assign result_active = tag_active_q[FIR_PIPE-1];
-  assign result_sched  = tag_sched_q[FIR_PIPE-1];
-  assign result_slot   = tag_slot_q[FIR_PIPE-1];
+  assign result_sched = tag_sched_q[FIR_PIPE-1];
+  assign result_slot = tag_slot_q[FIR_PIPE-1];
+
+  assign result_next_active = tag_active_q[FIR_PIPE-2];
+  assign result_next_sched = tag_sched_q[FIR_PIPE-2];
 
 endmodule

@@ -265,7 +265,7 @@ module btp_peak_energy
         .write_en  (complete[port] && second_valid),
         .write_addr(results.sched),
         .write_data({first_value, second_value, second_sat}),
-        .read_addr (results.sched),
+        .read_addr (results.next_sched),
         .read_data (row_read)
     );
 
@@ -277,7 +277,7 @@ module btp_peak_energy
     always_comb begin
       row_written = 1'b0;
       for (int unsigned sched = 0; sched < SCHED_CYCLES; sched++) begin
-        if (results.sched == SCHED_W'(sched)) begin
+        if (results.next_sched == SCHED_W'(sched)) begin
           row_written = row_written_q[sched];
         end
       end
@@ -300,16 +300,47 @@ module btp_peak_energy
     // -------------------------------------------------------------------------
     // Peak decision
     // -------------------------------------------------------------------------
-    logic early_rises;
-    logic early_holds;
-    logic late_holds;
-    logic fire_early;
-    logic fire_late;
+    // The row of the next completion and its rise test are taken one cycle
+    // ahead, from the tags of the next results, so that the buffer read is
+    // out of the decision path. The schedule cycle never repeats in
+    // consecutive cycles, so that row is not being written meanwhile.
+    logic             next_complete;
+    logic             early_rises;
+    logic             ahead_clk;
+    logic             ahead_rises_q;
+    logic [FIR_W-1:0] ahead_late_q;
+    logic             ahead_late_sat_q;
+    logic             early_holds;
+    logic             late_holds;
+    logic             fire_early;
+    logic             fire_late;
+
+    always_comb begin
+      next_complete = 1'b0;
+      for (int unsigned sched = 0; sched < SCHED_CYCLES; sched++) begin
+        if (results.next_active && (results.next_sched == SCHED_W'(sched))) begin
+          next_complete = COMPLETES[sched][port];
+        end
+      end
+    end
 
     assign early_rises = $signed(prev_late) > $signed(prev_early);
-    assign early_holds = $signed(prev_late) >= $signed(first_value);
+
+    btp_clock_gate u_ahead_gate (
+        .clk      (clk),
+        .enable   (next_complete),
+        .gated_clk(ahead_clk)
+    );
+
+    always_ff @(posedge ahead_clk) begin
+      ahead_rises_q    <= early_rises;
+      ahead_late_q     <= prev_late;
+      ahead_late_sat_q <= prev_late_sat;
+    end
+
+    assign early_holds = $signed(ahead_late_q) >= $signed(first_value);
     assign late_holds  = $signed(first_value) >= $signed(second_value);
-    assign fire_early  = early_rises && early_holds;
+    assign fire_early  = ahead_rises_q && early_holds;
     assign fire_late   = !early_holds && late_holds;
 
     logic             decide_flag_clk;
@@ -337,12 +368,12 @@ module btp_peak_energy
       decide_enabled_q    <= second_valid;
       decide_fire_early_q <= fire_early;
       decide_fire_late_q  <= fire_late;
-      decide_sat_early_q  <= prev_late_sat;
+      decide_sat_early_q  <= ahead_late_sat_q;
       decide_sat_late_q   <= first_sat;
     end
 
     always_ff @(posedge decide_value_clk) begin
-      decide_value_q <= fire_early ? prev_late : first_value;
+      decide_value_q <= fire_early ? ahead_late_q : first_value;
     end
 
     // Spy outputs f[2n] and f[2n+1]

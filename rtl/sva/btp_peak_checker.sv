@@ -12,6 +12,8 @@ module btp_peak_checker
     input logic                                      rst_n,
     input logic                                      results_active,
     input logic [       SCHED_W-1:0]                 results_sched,
+    input logic                                      results_next_active,
+    input logic [       SCHED_W-1:0]                 results_next_sched,
     input logic [        SLOT_W-1:0]                 results_slot,
     input logic [   NUM_ENGINES-1:0]                 results_valid,
     input logic                                      energies_active,
@@ -97,6 +99,30 @@ module btp_peak_checker
 
   a_known_control :
   assert property (!$isunknown({energies_active, energies_we, lut_ack, chain_read, access_grant}));
+
+  // ---------------------------------------------------------------------------
+  // Next-cycle tags of the buffer read
+  // ---------------------------------------------------------------------------
+  logic               lead_active_q;
+  logic [SCHED_W-1:0] lead_sched_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lead_active_q <= 1'b0;
+      lead_sched_q  <= '0;
+    end else begin
+      lead_active_q <= results_next_active;
+      lead_sched_q  <= results_next_sched;
+    end
+  end
+
+  a_next_tags_lead :
+  assert property (
+    (results_active == lead_active_q) && (!results_active || (results_sched == lead_sched_q))
+  );
+
+  a_next_row_not_written :
+  assert property (results_active && results_next_active |-> (results_next_sched != results_sched));
 
   a_writes_need_active :
   assert property ((energies_we != '0) |-> energies_active);
@@ -352,38 +378,40 @@ bind btp_peak_energy btp_peak_checker #(
     .CH_W  (CH_W),
     .WORD_W(WORD_W)
 ) u_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .results_active  (results.active),
-    .results_sched   (results.sched),
-    .results_slot    (results.slot),
-    .results_valid   (results.valid),
-    .energies_active (energies.active),
-    .energies_sched  (energies.sched),
-    .energies_slot   (energies.slot),
-    .energies_we     (energies.we),
-    .energies_channel(energies.channel),
-    .energies_energy (energies.energy),
-    .energies_sat    (energies.sat),
-    .energies_warm   (energies.warm),
-    .lut_req         (lut_access.req),
-    .lut_write       (lut_access.write),
-    .lut_addr        (lut_access.addr),
-    .lut_wdata       (lut_access.wdata),
-    .lut_ack         (lut_access.ack),
-    .address_complete(stage_complete[STAGE_ADDRESS]),
-    .address_channel (stage_channel[STAGE_ADDRESS]),
-    .address_entry   (address_entry),
-    .address_enabled (address_enabled),
-    .port_read       (port_read),
-    .port_warm       (port_warm),
-    .lookup_data     (lookup_data),
-    .chain_read      (chain_read),
-    .chain_word      (chain_word),
-    .bank_data       (bank_data),
-    .access_grant    (access_grant),
-    .channel_hit     (channel_hit),
-    .state_relock    (relock_q[STAGE_ADDRESS]),
-    .state_used      (used_q),
-    .state_warmup    (warmup_q)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .results_active     (results.active),
+    .results_sched      (results.sched),
+    .results_next_active(results.next_active),
+    .results_next_sched (results.next_sched),
+    .results_slot       (results.slot),
+    .results_valid      (results.valid),
+    .energies_active    (energies.active),
+    .energies_sched     (energies.sched),
+    .energies_slot      (energies.slot),
+    .energies_we        (energies.we),
+    .energies_channel   (energies.channel),
+    .energies_energy    (energies.energy),
+    .energies_sat       (energies.sat),
+    .energies_warm      (energies.warm),
+    .lut_req            (lut_access.req),
+    .lut_write          (lut_access.write),
+    .lut_addr           (lut_access.addr),
+    .lut_wdata          (lut_access.wdata),
+    .lut_ack            (lut_access.ack),
+    .address_complete   (stage_complete[STAGE_ADDRESS]),
+    .address_channel    (stage_channel[STAGE_ADDRESS]),
+    .address_entry      (address_entry),
+    .address_enabled    (address_enabled),
+    .port_read          (port_read),
+    .port_warm          (port_warm),
+    .lookup_data        (lookup_data),
+    .chain_read         (chain_read),
+    .chain_word         (chain_word),
+    .bank_data          (bank_data),
+    .access_grant       (access_grant),
+    .channel_hit        (channel_hit),
+    .state_relock       (relock_q[STAGE_ADDRESS]),
+    .state_used         (used_q),
+    .state_warmup       (warmup_q)
 );

@@ -30,7 +30,9 @@ module btp_pnr_fir_feed
 
     output logic               result_active,
     output logic [SCHED_W-1:0] result_sched,
-    output logic [ SLOT_W-1:0] result_slot
+    output logic [ SLOT_W-1:0] result_slot,
+    output logic               result_next_active,
+    output logic [SCHED_W-1:0] result_next_sched
 );
 
   btp_timing_if timing ();
@@ -59,18 +61,20 @@ module btp_pnr_fir_feed
   // Unit
   // ---------------------------------------------------------------------------
   btp_fir_feed u_unit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .timing       (timing.unit),
-      .cfg          (cfg.fir),
-      .samples      (samples.sink),
-      .job_valid    (job_valid),
-      .job_sample   (job_sample),
-      .job_sat      (job_sat),
-      .job_coef     (job_coef),
-      .result_active(result_active),
-      .result_sched (result_sched),
-      .result_slot  (result_slot)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .timing            (timing.unit),
+      .cfg               (cfg.fir),
+      .samples           (samples.sink),
+      .job_valid         (job_valid),
+      .job_sample        (job_sample),
+      .job_sat           (job_sat),
+      .job_coef          (job_coef),
+      .result_active     (result_active),
+      .result_sched      (result_sched),
+      .result_slot       (result_slot),
+      .result_next_active(result_next_active),
+      .result_next_sched (result_next_sched)
   );
 
 endmodule

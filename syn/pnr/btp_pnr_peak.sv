@@ -19,6 +19,8 @@ module btp_pnr_peak
 
     input logic                              results_active,
     input logic [    SCHED_W-1:0]            results_sched,
+    input logic                              results_next_active,
+    input logic [    SCHED_W-1:0]            results_next_sched,
     input logic [     SLOT_W-1:0]            results_slot,
     input logic [NUM_ENGINES-1:0]            results_valid,
     input logic [NUM_ENGINES-1:0][FIR_W-1:0] results_value,
@@ -56,40 +58,42 @@ module btp_pnr_peak
   // ---------------------------------------------------------------------------
   // Interface fields and ports
   // ---------------------------------------------------------------------------
-  assign timing.locked     = timing_locked;
-  assign timing.phase      = timing_phase;
-  assign timing.slot       = timing_slot;
-  assign timing.relock     = timing_relock;
-  assign timing.bank       = timing_bank;
-  assign timing.xing_num   = timing_xing_num;
+  assign timing.locked       = timing_locked;
+  assign timing.phase        = timing_phase;
+  assign timing.slot         = timing_slot;
+  assign timing.relock       = timing_relock;
+  assign timing.bank         = timing_bank;
+  assign timing.xing_num     = timing_xing_num;
 
-  assign cfg.scale         = cfg_scale;
+  assign cfg.scale           = cfg_scale;
 
-  assign results.active    = results_active;
-  assign results.sched     = results_sched;
-  assign results.slot      = results_slot;
-  assign results.valid     = results_valid;
-  assign results.value     = results_value;
-  assign results.sat       = results_sat;
+  assign results.active      = results_active;
+  assign results.sched       = results_sched;
+  assign results.next_active = results_next_active;
+  assign results.next_sched  = results_next_sched;
+  assign results.slot        = results_slot;
+  assign results.valid       = results_valid;
+  assign results.value       = results_value;
+  assign results.sat         = results_sat;
 
-  assign energies_active   = energies.active;
-  assign energies_sched    = energies.sched;
-  assign energies_slot     = energies.slot;
-  assign energies_we       = energies.we;
-  assign energies_channel  = energies.channel;
-  assign energies_energy   = energies.energy;
-  assign energies_sat      = energies.sat;
-  assign energies_warm     = energies.warm;
-  assign energies_spy_even = energies.spy_even;
-  assign energies_spy_odd  = energies.spy_odd;
-  assign energies_nonzero  = energies.nonzero;
+  assign energies_active     = energies.active;
+  assign energies_sched      = energies.sched;
+  assign energies_slot       = energies.slot;
+  assign energies_we         = energies.we;
+  assign energies_channel    = energies.channel;
+  assign energies_energy     = energies.energy;
+  assign energies_sat        = energies.sat;
+  assign energies_warm       = energies.warm;
+  assign energies_spy_even   = energies.spy_even;
+  assign energies_spy_odd    = energies.spy_odd;
+  assign energies_nonzero    = energies.nonzero;
 
-  assign lut_access.req    = lut_access_req;
-  assign lut_access.write  = lut_access_write;
-  assign lut_access.addr   = lut_access_addr;
-  assign lut_access.wdata  = lut_access_wdata;
-  assign lut_access_ack    = lut_access.ack;
-  assign lut_access_rdata  = lut_access.rdata;
+  assign lut_access.req      = lut_access_req;
+  assign lut_access.write    = lut_access_write;
+  assign lut_access.addr     = lut_access_addr;
+  assign lut_access.wdata    = lut_access_wdata;
+  assign lut_access_ack      = lut_access.ack;
+  assign lut_access_rdata    = lut_access.rdata;
 
   // ---------------------------------------------------------------------------
   // Unit
