@@ -110,6 +110,28 @@ pnr: $(addprefix pnr-,$(PNR_UNIT))
 	python3 btp_pnr_report.py --work $(PNR_WORK) \
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
 
+# Synthesis of one layout unit through the flow, then timing at both corners
+# before placement, without the layout itself
+UNIT_WORK = $(abspath ../build/syn/unit)
+
+.PHONY: synth-unit
+
+synth-unit: $(addprefix synth-unit-,$(PNR_UNIT))
+
+synth-unit-%:
+	@mkdir -p $(UNIT_WORK)/$*
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(UNIT_WORK)/$* NUM_CORES=$(NPROC) \
+	  synth > $(UNIT_WORK)/$*/flow.log 2>&1 || (tail -n 30 $(UNIT_WORK)/$*/flow.log; exit 1)
+	for corner in slow fast; do \
+	  libs="$(SLOW_LIBS)"; [ $$corner = fast ] && libs="$(FAST_LIBS)"; \
+	  BTP_LIBS="$$libs" BTP_TOP=$(call pnr_top,$*) \
+	    BTP_NETLIST=$(UNIT_WORK)/$*/results/asap7/btp_$(call pnr_build,$*)_$*/base/1_2_yosys.v \
+	    BTP_SDC=$(abspath constraint.sdc) BTP_REPORT=$(UNIT_WORK)/$*/timing_$$corner.rpt \
+	    sta -no_init -exit btp_timing.tcl > $(UNIT_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
+	  echo "$* $$corner corner"; grep -E "^worst slack" $(UNIT_WORK)/$*/timing_$$corner.rpt; \
+	done
+
 # Generic-cell count of each unit in Yosys alone, before any layout. Clock
 # gates and macros are kept as cells from their Liberty files, and the TMR
 # copies keep their own hierarchy, so that they are not merged.
