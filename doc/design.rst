@@ -85,7 +85,8 @@ The interfaces between the units are listed in the following table.
    ``btp_timing_if``       control, all          Lock, phase, ring slot, re-lock, bank
    ``btp_cfg_if``          control, datapath     Voted configuration fields
    ``btp_sample_if``       ingress, FIR          Delayed samples of one beat
-   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results
+   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results,
+                                                 tags of the next result cycle
    ``btp_energy_if``       peak, framer          Energy store writes
    ``btp_frame_if``        control, framer       Frame start and descriptor
    ``btp_mem_if``          control, memories     APB memory access
@@ -177,6 +178,7 @@ beat and ``s`` the schedule cycle.
    Delay line read                         ``k + 3``           10 / 4
    ``sample_if`` beat ``k`` valid          ``k + 4``           11 / 5
    Schedule cycle ``s`` operands loaded    ``5 + s``           15 / 15
+   Peak buffer row read ahead              ``9 + s``           19 / 19
    ``fir_if`` results of cycle ``s``       ``10 + s``          20 / 20
    Peak decision registered                ``11 + s``          21 / 21
    Clip, scale, LUT address registered     ``12 + s``          22 / 22
@@ -324,6 +326,22 @@ engine pair. In the small build the result of job ``2c`` is held until job
 ``2c + 1`` arrives. When the second result arrives, the unit has ``f[2n-2]``
 to ``f[2n+1]`` and takes the peak decision of section Peak detection of the
 interface specification.
+
+The results of the previous crossing wait in a peak buffer with one row per
+schedule cycle and port. The row of a completion, and the test
+``f[2n-1] > f[2n-2]`` on it, are taken one result cycle ahead from the tags of
+the next cycle (``fir_if.next_active`` and ``fir_if.next_sched``, one stage
+earlier in the tag pipeline of the FIR feed) and registered, so the decision
+starts at flops. A schedule cycle never repeats in consecutive result cycles,
+so the row read ahead is never the row being written, which
+``a_next_row_not_written`` checks.
+
+Before placement, the worst setup path of the large-build peak unit ran from
+``fir_if.sched`` through the buffer read and the decision into the enable of
+the decision value gate, with +891.8 ps at the slow corner. With the read
+ahead that gate has +1,184.4 ps, and the worst endpoints of the unit are the
+lockup latches of the LUT macros (+351.8 ps) and the macro pins behind them
+(+978.2 ps), all from ``make -C syn synth-unit-peak``.
 
 The calibration LUT of bank ``b`` is the instance ``u_peak.g_bank[b].u_lut`` of
 ``btp_sram_sp`` in ``btp_top``, 2,048 words of 32 bits with four entries to a

@@ -415,8 +415,8 @@ the cases of the following table.
        in phase 0 or 1.
      - ``spy_resume`` (re-lock in old-timing phase 1), ``a_spy_start_crossing``
 
-A review of the timing of the RAM macros against the layout attempts found the
-case of the following table.
+A review of the timing of the RAM macros and of the peak unit against the
+layout attempts found the cases of the following table.
 
 .. list-table:: Review of the macro timing
    :header-rows: 1
@@ -442,3 +442,15 @@ case of the following table.
        edge, wherever the macro gate is placed.
      - ``make synth`` (hold at the fast corner into the macro pins) and
        ``make test-asap7``. ``make pnr`` of history is not yet run on it
+   * - 39
+     - The peak layout estimated -6.1 ps of setup slack after global route.
+       Before placement the worst setup path of the unit ran from the result
+       tags of ``fir_if`` through the read of the peak buffer and the peak
+       decision into the enable of the decision value gate.
+     - Moderate
+     - The buffer row of the next completion and its rise test are read one
+       cycle ahead from the next-cycle tags of ``fir_if`` and registered. The
+       latency and the configuration timing do not change.
+     - ``make -C syn synth-unit-peak`` (before placement), ``numpy``,
+       ``flat_top``, ``masks``, ``small_sat``, ``consecutive`` and ``smoke``.
+       No layout of peak is run on it yet
