@@ -7,7 +7,7 @@ Bariloche-TPG Design Description
 Structure
 =========
 
-The block is built from seven units and four leaf wrappers. Units connect
+The block is built from seven units and five leaf wrappers. Units connect
 through SystemVerilog interfaces with modports, and ``btp_top`` has flat ports
 only. The units are listed in the following table.
 
@@ -70,6 +70,8 @@ listed in the following table.
                           memory, which is read in most cycles of a run).
    ``btp_regfile``        1R1W flop array, each row clock-gated by its write enable
    ``btp_clock_gate``     Latch-based clock gate, ICG cell for synthesis
+   ``btp_lockup_latch``   Latches transparent while their clock is low, in front of
+                          the macro pins
    ``btp_tmr_reg``        Three copies, majority voter, scrub and mismatch flag
    =====================  =============================================================
 
@@ -83,7 +85,8 @@ The interfaces between the units are listed in the following table.
    ``btp_timing_if``       control, all          Lock, phase, ring slot, re-lock, bank
    ``btp_cfg_if``          control, datapath     Voted configuration fields
    ``btp_sample_if``       ingress, FIR          Delayed samples of one beat
-   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results
+   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results,
+                                                 tags of the next result cycle
    ``btp_energy_if``       peak, framer          Energy store writes
    ``btp_frame_if``        control, framer       Frame start and descriptor
    ``btp_mem_if``          control, memories     APB memory access
@@ -120,6 +123,34 @@ Liberty charges power on every clock edge, whatever ``ce_in`` says, which is
 why the clock is gated rather than only the chip enable. The row of the last
 access is registered and selects the read data.
 
+Every input of a macro (``ce_in``, ``we_in``, ``addr_in`` and ``wd_in``) passes a
+lockup latch of ``btp_lockup_latch``, which is transparent while its clock is
+low. The latches of one macro are clocked by an x1 logic clock gate with the
+same enable as the macro gate. In layout the macro clock, behind its own x4
+gate, arrives 100 to 150 ps after the clock of the flops that launch the macro
+inputs. The macro hold time is 50 ps and the flop clock-to-output is 47.7 ps at
+the fast corner, so the paths into the macro pins missed hold, and hold
+repair on thousands of ``wd_in`` and ``addr_in`` pins of the history unit did
+not converge. The logic gate is an ordinary sink of the clock tree, so
+clock-tree synthesis balances the latches with the launching flops. A latch
+closes at the rising edge that ends an access and opens again at the falling
+edge, so the macro pins hold their values for half a cycle after the macro
+edge, wherever the macro gate is placed. Hold is then checked at the latch, as
+for any flop. The latches are clocked only in access cycles, and stay
+transparent in the others. In synthesis they map to the platform latch
+``DLLx1_ASAP7_75t_R`` through the flow's latch map, 1,609 of them in the small
+build.
+
+A path that reaches a latch after its falling edge borrows time from the
+macro side, so OpenSTA gives a slack of 0 at the latch and checks the rest of
+the path at the macro pin. ``make synth`` therefore also reports the worst
+setup slack over every endpoint other than the latches. In
+``make synth BTP_BUILD=small`` the latches borrow at most 463.1 ps of the
+1,104.8 ps allowed at the slow corner, on the chip enable of the
+derandomizer, and the macro pin behind that latch keeps +548.0 ps. Hold into
+the macro pins is +1,097.5 ps at the fast corner, where it was -22.3 ps with
+the pins driven straight from flops.
+
 The macro of row ``r`` and column ``c`` is the instance
 ``g_macro.g_row[r].g_col[c].g_<shape>.u_macro`` of the wrapper, for example
 ``g_2048x39``. Testbench backdoors use these paths.
@@ -147,6 +178,7 @@ beat and ``s`` the schedule cycle.
    Delay line read                         ``k + 3``           10 / 4
    ``sample_if`` beat ``k`` valid          ``k + 4``           11 / 5
    Schedule cycle ``s`` operands loaded    ``5 + s``           15 / 15
+   Peak buffer row read ahead              ``9 + s``           19 / 19
    ``fir_if`` results of cycle ``s``       ``10 + s``          20 / 20
    Peak decision registered                ``11 + s``          21 / 21
    Clip, scale, LUT address registered     ``12 + s``          22 / 22
@@ -294,6 +326,22 @@ engine pair. In the small build the result of job ``2c`` is held until job
 ``2c + 1`` arrives. When the second result arrives, the unit has ``f[2n-2]``
 to ``f[2n+1]`` and takes the peak decision of section Peak detection of the
 interface specification.
+
+The results of the previous crossing wait in a peak buffer with one row per
+schedule cycle and port. The row of a completion, and the test
+``f[2n-1] > f[2n-2]`` on it, are taken one result cycle ahead from the tags of
+the next cycle (``fir_if.next_active`` and ``fir_if.next_sched``, one stage
+earlier in the tag pipeline of the FIR feed) and registered, so the decision
+starts at flops. A schedule cycle never repeats in consecutive result cycles,
+so the row read ahead is never the row being written, which
+``a_next_row_not_written`` checks.
+
+Before placement, the worst setup path of the large-build peak unit ran from
+``fir_if.sched`` through the buffer read and the decision into the enable of
+the decision value gate, with +891.8 ps at the slow corner. With the read
+ahead that gate has +1,184.4 ps, and the worst endpoints of the unit are the
+lockup latches of the LUT macros (+351.8 ps) and the macro pins behind them
+(+978.2 ps), all from ``make -C syn synth-unit-peak``.
 
 The calibration LUT of bank ``b`` is the instance ``u_peak.g_bank[b].u_lut`` of
 ``btp_sram_sp`` in ``btp_top``, 2,048 words of 32 bits with four entries to a
