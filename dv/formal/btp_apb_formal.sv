@@ -153,6 +153,9 @@ module btp_apb_formal
   assign lut_access.ack   = lut_ack;
   assign raw_access.ack   = raw_ack;
   assign spy_access.ack   = spy_ack;
+  assign lut_access.error = 1'b0;
+  assign raw_access.error = 1'b0;
+  assign spy_access.error = 1'b0;
   assign lut_access.rdata = '0;
   assign raw_access.rdata = '0;
   assign spy_access.rdata = '0;
@@ -281,20 +284,23 @@ module btp_apb_formal
   btp_mem_reply #(
       .WORDS(TEST_WORDS)
   ) u_test_reply (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .grant(test_grant),
-      .word (test_access.addr[WORD_IDX_W-1:0]),
-      .read (!test_access.write),
-      .keep (1'b1),
-      .data ('0),
-      .busy (test_busy),
-      .ack  (test_ack),
-      .rdata()
+      .clk   (clk),
+      .rst_n (rst_n),
+      .grant (test_grant),
+      .refuse(1'b0),
+      .word  (test_access.addr[WORD_IDX_W-1:0]),
+      .read  (!test_access.write),
+      .keep  (1'b1),
+      .data  ('0),
+      .busy  (test_busy),
+      .ack   (test_ack),
+      .error (),
+      .rdata ()
   );
 
   assign test_grant        = rst_n && test_req && !test_busy;
   assign test_access.ack   = test_ack;
+  assign test_access.error = 1'b0;
   assign test_access.rdata = '0;
 `endif
 

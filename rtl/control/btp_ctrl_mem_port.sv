@@ -29,6 +29,7 @@ module btp_ctrl_mem_port
     output logic [ADDR_W-1:0] mem_addr,
     output logic [DATA_W-1:0] mem_wdata,
     input  logic              mem_ack,
+    input  logic              mem_error,
     input  logic [DATA_W-1:0] mem_rdata
 );
 
@@ -55,6 +56,7 @@ module btp_ctrl_mem_port
   logic              abort;
   logic              setup_launch;
   logic              launch;
+  logic              answer;
 
   assign late_check = busy_q && !check_q && !owned_q && !req_q;
   assign refuse = (busy_q && check_q && (!allowed || !rst_n)) || (late_check && !allowed);
@@ -62,8 +64,9 @@ module btp_ctrl_mem_port
   assign setup_launch = EARLY_LAUNCH && start;
   assign launch       = presetn && rst_n && !req_q
                      && (setup_launch || (busy_q && !owned_q && allowed));
-  assign done = refuse || abort || (busy_q && owned_q && req_q && mem_ack);
-  assign error = refuse || abort;
+  assign answer = busy_q && owned_q && req_q && mem_ack;
+  assign done = refuse || abort || answer;
+  assign error = refuse || abort || (answer && mem_error);
   assign rdata = mem_rdata;
 
   always_ff @(posedge clk) begin

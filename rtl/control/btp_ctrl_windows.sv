@@ -112,6 +112,7 @@ module btp_ctrl_windows
       .mem_addr  (lut_access.addr),
       .mem_wdata (lut_access.wdata),
       .mem_ack   (lut_access.ack),
+      .mem_error (lut_access.error),
       .mem_rdata (lut_access.rdata)
   );
 
@@ -150,6 +151,7 @@ module btp_ctrl_windows
       .mem_addr  (test_access.addr),
       .mem_wdata (test_access.wdata),
       .mem_ack   (test_access.ack),
+      .mem_error (test_access.error),
       .mem_rdata (test_access.rdata)
   );
 
@@ -191,6 +193,7 @@ module btp_ctrl_windows
       .mem_addr  (raw_access.addr),
       .mem_wdata (raw_access.wdata),
       .mem_ack   (raw_access.ack),
+      .mem_error (raw_access.error),
       .mem_rdata (raw_access.rdata)
   );
 
@@ -213,6 +216,7 @@ module btp_ctrl_windows
       .mem_addr  (spy_access.addr),
       .mem_wdata (spy_access.wdata),
       .mem_ack   (spy_access.ack),
+      .mem_error (spy_access.error),
       .mem_rdata (spy_access.rdata)
   );
 

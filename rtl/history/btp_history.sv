@@ -91,6 +91,7 @@ module btp_history
       .access_req     (raw_access.req),
       .access_addr    (raw_access.addr),
       .access_ack     (raw_access.ack),
+      .access_error   (raw_access.error),
       .access_rdata   (raw_access.rdata)
   );
 
@@ -119,6 +120,7 @@ module btp_history
       .access_req  (spy_access.req),
       .access_addr (spy_access.addr),
       .access_ack  (spy_access.ack),
+      .access_error(spy_access.error),
       .access_rdata(spy_access.rdata)
   );
 

@@ -44,6 +44,7 @@ module btp_raw_history
     input  logic                      access_req,
     input  logic [RAW_MEM_ADDR_W-1:0] access_addr,
     output logic                      access_ack,
+    output logic                      access_error,
     output logic [    APB_DATA_W-1:0] access_rdata
 );
 
@@ -294,11 +295,16 @@ module btp_raw_history
   // ---------------------------------------------------------------------------
   // Writes own stage-A phases 1 to BEATS. Copy reads come in the other
   // phases and APB reads take free write phases, so the three never meet.
+  //
+  // APB reads are granted only while frozen. Once recording restarts, the
+  // write phases are taken by beats, so a read still waiting then is refused
+  // in the first write phase instead of waiting for the next freeze.
   access_addr_t                   access_fields;
   hist_addr_t                     copy_fields;
   logic                           write_phase;
   logic                           access_busy;
   logic                           access_grant;
+  logic                           access_refuse;
   logic                           access_in_range;
   logic         [WORD_ADDR_W-1:0] copy_word;
   logic         [WORD_ADDR_W-1:0] access_word;
@@ -315,7 +321,9 @@ module btp_raw_history
   ) && (access_fields.word < WORD_IDX_W'(BEAT_WORDS));
 
   assign write_phase = !is_copy_phase(phase);
-  assign access_grant = access_req && !access_busy && write_phase && !write_q && !read_req;
+  assign access_grant = access_req && !access_busy && write_phase && !write_q && !read_req
+                     && frozen_q;
+  assign access_refuse = access_req && !access_busy && !frozen_q;
 
   // A word whose map bit is clear reads as zero without a RAM access
   assign sram_enable = write_q || ((read_req || (access_grant && access_in_range)) && map_bit);
@@ -386,16 +394,18 @@ module btp_raw_history
   btp_mem_reply #(
       .WORDS(BEAT_WORDS)
   ) u_reply (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .grant(access_grant),
-      .word (access_fields.word),
-      .read (1'b1),
-      .keep (map_bit_q),
-      .data (sram_data),
-      .busy (access_busy),
-      .ack  (access_ack),
-      .rdata(access_rdata)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .grant (access_grant),
+      .refuse(access_refuse),
+      .word  (access_fields.word),
+      .read  (1'b1),
+      .keep  (map_bit_q),
+      .data  (sram_data),
+      .busy  (access_busy),
+      .ack   (access_ack),
+      .error (access_error),
+      .rdata (access_rdata)
   );
 
 endmodule

@@ -32,6 +32,7 @@ module btp_spy_history
     input  logic                      access_req,
     input  logic [SPY_MEM_ADDR_W-1:0] access_addr,
     output logic                      access_ack,
+    output logic                      access_error,
     output logic [    APB_DATA_W-1:0] access_rdata
 );
 
@@ -46,8 +47,7 @@ module btp_spy_history
   localparam int unsigned XING_TAGS = 4;
   localparam int unsigned XING_TAG_W = $clog2(XING_TAGS);
 
-  // Schedule cycle 0 of crossing n is written in phase WRITE_PHASE of
-  // crossing n + WRITE_LAG in the input register.
+  // Schedule cycle 0 of crossing n is written in phase WRITE_PHASE of crossing n + WRITE_LAG
   localparam int unsigned WRITE_LAG = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) / PHASES;
   localparam int unsigned WRITE_PHASE = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) % PHASES;
 
@@ -404,7 +404,7 @@ module btp_spy_history
 
   assign access_fields = access_addr_t'(access_addr);
   assign prepare       = access_req && !prepared_q && !access_read_q && !access_ack_q;
-  assign access_grant  = prepared_q && !write_q;
+  assign access_grant  = prepared_q && frozen_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -412,13 +412,25 @@ module btp_spy_history
       access_read_q <= 1'b0;
       access_ack_q  <= 1'b0;
     end else begin
-      if (prepare) begin
-        prepared_q <= 1'b1;
-      end else if (access_grant) begin
-        prepared_q <= 1'b0;
-      end
-      access_read_q <= access_grant;
+      prepared_q    <= prepare;
+      access_read_q <= prepared_q;
       access_ack_q  <= access_read_q;
+    end
+  end
+
+  // The word is taken in the cycle after the address. A frozen history writes
+  // nothing, so the read never waits. Once recording has restarted the read is
+  // refused in that cycle instead, because the writes could hold it off for good.
+  logic access_refused_q;
+  logic access_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      access_refused_q <= 1'b0;
+      access_error_q   <= 1'b0;
+    end else begin
+      access_refused_q <= prepared_q && !frozen_q;
+      access_error_q   <= access_refused_q;
     end
   end
 
@@ -497,7 +509,7 @@ module btp_spy_history
 
   btp_clock_gate u_access_data_gate (
       .clk      (clk),
-      .enable   (access_read_q),
+      .enable   (access_read_q && !access_refused_q),
       .gated_clk(access_data_clk)
   );
 
@@ -506,6 +518,7 @@ module btp_spy_history
   end
 
   assign access_ack   = access_ack_q;
+  assign access_error = access_error_q;
   assign access_rdata = access_rdata_q;
 
 endmodule

@@ -12,6 +12,7 @@ interface btp_mem_if #(
   logic [ADDR_W-1:0]  addr;
   logic [DATA_W-1:0]  wdata;
   logic               ack;
+  logic               error;
   logic [DATA_W-1:0]  rdata;
 
   modport master(
@@ -20,6 +21,7 @@ interface btp_mem_if #(
     output addr,
     output wdata,
     input  ack,
+    input  error,
     input  rdata
   );
 
@@ -29,6 +31,7 @@ interface btp_mem_if #(
     input  addr,
     input  wdata,
     output ack,
+    output error,
     output rdata
   );
 
@@ -38,6 +41,7 @@ interface btp_mem_if #(
     input addr,
     input wdata,
     input ack,
+    input error,
     input rdata
   );
 endinterface

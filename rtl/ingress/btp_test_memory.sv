@@ -102,14 +102,16 @@ module btp_test_memory
   ) u_reply (
       .clk  (clk),
       .rst_n(rst_n),
-      .grant(access_grant),
-      .word (access_fields.word),
-      .read (!access.write),
-      .keep (1'b1),
-      .data (word_data),
-      .busy (access_busy),
-      .ack  (access.ack),
-      .rdata(access.rdata)
+      .grant (access_grant),
+      .refuse(1'b0),
+      .word  (access_fields.word),
+      .read  (!access.write),
+      .keep  (1'b1),
+      .data  (word_data),
+      .busy  (access_busy),
+      .ack   (access.ack),
+      .error (access.error),
+      .rdata (access.rdata)
   );
 
 endmodule

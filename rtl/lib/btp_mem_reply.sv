@@ -10,8 +10,9 @@ module btp_mem_reply
     input logic clk,
     input logic rst_n,
 
-    // Grant, with the RAM read in the same cycle
+    // Grant, with the RAM read in the same cycle, or refusal without a read
     input logic                  grant,
+    input logic                  refuse,
     input logic [WORD_IDX_W-1:0] word,
 
     // Direction, held through the ack, and RAM data in the next cycle,
@@ -22,6 +23,7 @@ module btp_mem_reply
 
     output logic                  busy,
     output logic                  ack,
+    output logic                  error,
     output logic [APB_DATA_W-1:0] rdata
 );
 
@@ -32,16 +34,22 @@ module btp_mem_reply
   // the ack is over.
   logic read_q;
   logic ack_q;
+  logic refused_q;
+  logic error_q;
 
   assign busy = read_q || ack_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_q <= 1'b0;
-      ack_q  <= 1'b0;
+      read_q    <= 1'b0;
+      ack_q     <= 1'b0;
+      refused_q <= 1'b0;
+      error_q   <= 1'b0;
     end else begin
-      read_q <= grant;
-      ack_q  <= read_q;
+      read_q    <= grant || refuse;
+      ack_q     <= read_q;
+      refused_q <= refuse;
+      error_q   <= refused_q;
     end
   end
 
@@ -76,7 +84,7 @@ module btp_mem_reply
 
   btp_clock_gate u_data_gate (
       .clk      (clk),
-      .enable   (read_q && read),
+      .enable   (read_q && read && !refused_q),
       .gated_clk(data_clk)
   );
 
@@ -85,6 +93,7 @@ module btp_mem_reply
   end
 
   assign ack   = ack_q;
+  assign error = error_q;
   assign rdata = rdata_q;
 
 endmodule

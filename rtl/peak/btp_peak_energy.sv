@@ -718,6 +718,7 @@ module btp_peak_energy
   end
 
   assign lut_access.ack   = access_done_q;
+  assign lut_access.error = 1'b0;
   assign lut_access.rdata = bank_data[access_bank_q];
 
   // Read data of each port, the entry's byte of its bank's word

@@ -36,10 +36,12 @@ module btp_control_checker
     input logic                      raw_write,
     input logic [RAW_MEM_ADDR_W-1:0] raw_addr,
     input logic                      raw_ack,
+    input logic                      raw_error,
     input logic                      spy_req,
     input logic                      spy_write,
     input logic [SPY_MEM_ADDR_W-1:0] spy_addr,
     input logic                      spy_ack,
+    input logic                      spy_error,
 
     // Test memory access
     input logic                       test_req,
@@ -289,8 +291,10 @@ module btp_control_checker
   // ---------------------------------------------------------------------------
   // History read handshakes
   // ---------------------------------------------------------------------------
-  // A history is only read while its status shows it frozen. Reset unfreezes
-  // it, and the port aborts the request in the same cycle.
+  // A history read is launched only while its status shows it frozen. Reset
+  // unfreezes it, and the port aborts the request in the same cycle. Both
+  // histories take the word two cycles before the acknowledge, and the status
+  // in that cycle decides between data and a refusal.
   a_raw_hold :
   assert property (@(posedge clk) disable iff (!rst_n) raw_req && !raw_ack |=> raw_req && $stable(
       raw_addr
@@ -306,7 +310,17 @@ module btp_control_checker
   assert property (@(posedge clk) disable iff (!rst_n) raw_req |-> !raw_write);
 
   a_raw_req_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(raw_req) |-> raw_frozen);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(raw_req) |-> $past(raw_frozen));
+
+  a_raw_data_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_ack && !raw_error |-> $past(
+      raw_frozen, 2
+  ));
+
+  a_raw_error_recording :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_ack && raw_error |-> !$past(
+      raw_frozen, 2
+  ));
 
   a_spy_hold :
   assert property (@(posedge clk) disable iff (!rst_n) spy_req && !spy_ack |=> spy_req && $stable(
@@ -323,7 +337,20 @@ module btp_control_checker
   assert property (@(posedge clk) disable iff (!rst_n) spy_req |-> !spy_write);
 
   a_spy_req_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(spy_req) |-> spy_frozen);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(spy_req) |-> $past(spy_frozen));
+
+  a_spy_data_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_ack && !spy_error |-> $past(
+      spy_frozen, 2
+  ));
+
+  a_spy_error_recording :
+  assert property (@(posedge clk) disable iff (!rst_n) spy_ack && spy_error |-> !$past(
+      spy_frozen, 2
+  ));
+
+  a_spy_taken_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(spy_req) |=> ##2 spy_ack);
 
   a_hist_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -635,10 +662,12 @@ bind btp_control btp_control_checker u_checker (
     .raw_write      (raw_access.write),
     .raw_addr       (raw_access.addr),
     .raw_ack        (raw_access.ack),
+    .raw_error      (raw_access.error),
     .spy_req        (spy_access.req),
     .spy_write      (spy_access.write),
     .spy_addr       (spy_access.addr),
     .spy_ack        (spy_access.ack),
+    .spy_error      (spy_access.error),
     .test_req       (test_access.req),
     .test_write     (test_access.write),
     .test_addr      (test_access.addr),
