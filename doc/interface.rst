@@ -676,8 +676,11 @@ header slot and ``RAW_LAST`` the last data slot of an event. The lane modes are
 the set captured for the frame (section Lane modes), so a mode change never
 loses or invents a slot. The readout does not advance while no frame is sent.
 
-A resync drops every event whose header slot has not been sent. The event in
-transmission finishes.
+A resync drops every event whose header slot has not been sent. For a resync
+at the ports in cycle ``c``, a header slot counts as sent when its frame has
+``frame_start`` at or before ``c + 3``, because the slots of that frame are
+taken in cycle ``frame_start - 3``. An event whose header slot was sent and
+whose last slot was not is in transmission, and it finishes.
 
 Playback
 ========

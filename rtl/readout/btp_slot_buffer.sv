@@ -123,7 +123,29 @@ module btp_slot_buffer
     end
   end
 
-  assign ready_count = count_q;
+  // ---------------------------------------------------------------------------
+  // Offer
+  // ---------------------------------------------------------------------------
+  // In the cycle of a resync only the slots of the event in transmission are
+  // offered. A header slot taken in that cycle would start its event in a frame
+  // after the resync, although the resync drops that event.
+  logic [SLOT_COUNT_W-1:0] offered;
+  logic                    offer_closed;
+
+  always_comb begin
+    offered      = '0;
+    offer_closed = 1'b0;
+    for (int slot = 0; slot < NUM_LANES; slot++) begin
+      if (!offer_closed && (SLOT_COUNT_W'(slot) < count_q) && !first_q[slot]) begin
+        offered      = offered + 1'b1;
+        offer_closed = last_q[slot];
+      end else begin
+        offer_closed = 1'b1;
+      end
+    end
+  end
+
+  assign ready_count = flush ? offered : count_q;
   assign data        = data_q;
   assign first       = first_q;
   assign last        = last_q;

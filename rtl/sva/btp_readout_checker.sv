@@ -149,8 +149,12 @@ module btp_readout_checker
   a_insert_has_room :
   assert property (insert_valid |-> room);
 
+  // A resync offers only the event in transmission in its own cycle
   a_no_advance_without_take :
-  assert property (!take && !resync |=> (ready_count >= $past(ready_count)));
+  assert property (!take && !resync ##1 !resync |-> (ready_count >= $past(ready_count)));
+
+  a_resync_offers_no_header :
+  assert property (resync |-> ((first & ~({NUM_LANES{1'b1}} << ready_count)) == '0));
 
   // ---------------------------------------------------------------------------
   // Control outputs
