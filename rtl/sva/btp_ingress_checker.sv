@@ -393,8 +393,14 @@ module btp_ingress_checker
   a_running_rises :
   assert property ($rose(play_running) |-> $past(play_start || play_test_pulse));
 
+  // A core reset ends a run and disarms playback in its own cycle. The cycle
+  // after it sees the state it cleared, so the rules below that look one cycle
+  // back leave that cycle to a_reset_clears_run.
+  a_reset_clears_run :
+  assert property (!$past(rst_n) |-> !play_running && !play_armed && !play_played);
+
   a_running_falls :
-  assert property ($fell(play_running) |-> xing_first && !play_played);
+  assert property ($past(rst_n) && $fell(play_running) |-> xing_first && !play_played);
 
   a_start_runs :
   assert property (play_start && !play_stop && !play_running && !$past(
@@ -409,7 +415,7 @@ module btp_ingress_checker
   assert property ($rose(play_armed) |-> $past(play_arm));
 
   a_armed_falls :
-  assert property ($fell(play_armed) |-> $past(play_stop || play_test_pulse));
+  assert property ($past(rst_n) && $fell(play_armed) |-> $past(play_stop || play_test_pulse));
 
   a_stop_disarms :
   assert property (play_stop |=> !play_armed);
@@ -418,7 +424,7 @@ module btp_ingress_checker
   assert property (play_played |-> play_running);
 
   a_played_per_xing :
-  assert property ($changed(play_played) |-> xing_first);
+  assert property ($past(rst_n) && $changed(play_played) |-> xing_first);
 
   // A run ends after P crossings unless it loops or is stopped
   a_run_end :
