@@ -424,7 +424,13 @@ next access to that memory waits for it. The waiting access launches in the
 first cycle with the old request low and checks again in that cycle whether it is
 allowed, because a playback run may have started since its first access
 cycle. A waiting access is thus the only one that can be refused after its
-first access cycle.
+first access cycle by the port itself.
+
+A history can also refuse a read that its port launched. ``btp_mem_if``
+carries ``error`` beside ``ack``, and a history that has started recording
+again before it took the word of a waiting read acknowledges it with ``error``
+set, two cycles after the refusal as for a grant. The port then completes the
+transfer with PSLVERR. The LUT and the test memory tie ``error`` low.
 
 ``STATUS.PLAYBACK`` and ``STATUS.PLAYBACK_ARMED`` are the registers
 ``play.running`` and ``play.armed`` of ingress. They are merged into the read
@@ -509,7 +515,12 @@ as the beats of an older crossing. A cut crossing never updates ``last_seq``,
 but once a later crossing is recorded it lies inside ``first_seq`` to
 ``last_seq`` and the copy engine reads it like any other.
 
-APB reads of the raw history use the write phases while it is frozen. Both
+APB reads of the raw history use the write phases while it is frozen. After
+an unfreeze the beats of the first crossing recorded take every write phase of
+an enabled beat, so a read that is still waiting at ``start_now`` is refused in
+the next cycle, the first write phase of that crossing, through the ``refuse``
+input of ``btp_mem_reply``. Grants need ``frozen_q``, so a masked beat never
+lets such a read through to the new recording. Both
 histories use ``btp_sram_sp`` and have their clocks gated in every cycle
 without an access.
 
@@ -562,6 +573,12 @@ The flags are set by ``rst_n`` because the data register has no reset. Every
 term of a field's gate enable comes from a flop: ``active``, ``we`` and
 ``nonzero`` from the output stage of the peak unit, and ``recording_q``,
 ``resume_q`` and the flag from the spy history.
+
+An APB read of the spy history registers its word address and takes the word
+in the next cycle. A frozen history writes nothing, so that cycle is always
+free. If capture has restarted by then, ``frozen_q`` is low and the read is
+refused in that cycle instead, with the acknowledge at the same time as for a
+read.
 
 The ring position of a crossing is taken from ``hist.current_seq`` when its
 schedule cycle 0 arrives, in phase 2 of the next crossing, less one. A
@@ -624,7 +641,10 @@ The drain sends the oldest copied event as a header slot and data slots. It
 reads the one or two words of each group of eight channels, extracts each
 channel's ``N`` samples into a sample buffer, and cuts slots of
 ``SLOT_SAMPLES`` samples. Up to ``NUM_LANES`` finished slots wait in the slot
-buffer, and ``slot.ready_count`` says how many.
+buffer, and ``slot.ready_count`` says how many. In the cycle of a resync,
+``ready_count`` covers only the leading slots of the event in transmission and
+never a header slot. A header slot taken in that cycle would start an event in
+a frame after the resync, while the resync drops that event.
 
 The framer takes ``min(ready_count, raw lanes)`` slots in the cycle of
 ``frame.start``, and pulses ``slot.take`` with the count in that cycle for
