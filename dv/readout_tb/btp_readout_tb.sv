@@ -408,8 +408,18 @@ module btp_readout_tb;
       report($sformatf("history read in phase %0d", timing.phase));
     end
 
+    // A resync offers only the event in transmission in its own cycle, never a
+    // header slot
+    if (raw_ctrl.resync) begin
+      for (int slot = 0; slot < int'(slots.ready_count); slot++) begin
+        if (slots.first[slot]) begin
+          report($sformatf("header slot offered in slot %0d in the cycle of a resync", slot));
+        end
+      end
+    end
+
     // No advance without takes
-    if (prev_valid && !prev_changed) begin
+    if (prev_valid && !prev_changed && !raw_ctrl.resync) begin
       hold_checks++;
       if (int'(slots.ready_count) < prev_ready) begin
         report($sformatf(
@@ -465,7 +475,7 @@ module btp_readout_tb;
         break;
       end
     end
-    if (old_slots == LANES) begin
+    if ((old_slots == LANES) && !raw_ctrl.resync) begin
       refill_checks++;
       if (int'(slots.ready_count) != LANES) begin
         report($sformatf("only %0d slots ready with copied events waiting", slots.ready_count));
