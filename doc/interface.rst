@@ -676,6 +676,33 @@ header slot and ``RAW_LAST`` the last data slot of an event. The lane modes are
 the set captured for the frame (section Lane modes), so a mode change never
 loses or invents a slot. The readout does not advance while no frame is sent.
 
+A slot is ready for a frame when it is ready in cycle ``frame_start - 3``. For
+an event that finds the readout idle, the cycles from which its header slot and
+its first data slot are ready are exact. An event accepted in crossing ``a``
+finds the readout idle when every earlier event has had its last slot in a
+frame whose ``frame_start - 3`` is before ``T(a)``, every crossing of the event
+is recorded, and no resync or core reset comes before its first data slot is
+sent. The cycles are found as follows.
+
+#. The copy cycles are ``T(m) - 1``, ``T(m)`` and ``T(m) + 1`` of every
+   crossing ``m``, and the drain cycles are ``T(m) + 4`` to ``T(m) + 11``.
+#. Let ``x`` be the last crossing of the event, ``a - LB`` when ``N`` is at
+   most 4 and ``a - LB + 1`` otherwise. The copy takes one word in each copy
+   cycle, ``BEATS`` words when ``N`` is at most 4 and ``2 x BEATS`` otherwise.
+   It starts in the first copy cycle at or after both ``T(a) + 2`` and
+   ``T(x) + BEATS + 2``. Let ``C`` be the cycle of its last word.
+#. The header slot is ready from cycle ``H = C + 4``.
+#. The first data slot is ready from cycle ``D = i + 5``, where ``i`` is the
+   first drain cycle at or after ``H`` when ``N`` is at most 4, and the second
+   one otherwise.
+
+For example, in the small build an event with ``N`` = 4 and ``LB`` = 1 has
+``C = T(a + 1)``, ``H = T(a + 1) + 4`` and ``D = T(a + 1) + 9``, so both slots
+are in the frame whose ``frame_start`` is ``T(a + 1) + 12`` when both lanes are
+framed. The other data slots, and the slots of an event that does not find the
+readout idle, have no ready cycle of their own. They keep the order and content
+given above and the copy bound of section Events.
+
 A resync drops every event whose header slot has not been sent. For a resync
 at the ports in cycle ``c``, a header slot counts as sent when its frame has
 ``frame_start`` at or before ``c + 3``, because the slots of that frame are
