@@ -414,3 +414,63 @@ the cases of the following table.
      - The position lag is one crossing more when schedule cycle 0 arrives
        in phase 0 or 1.
      - ``spy_resume`` (re-lock in old-timing phase 1), ``a_spy_start_crossing``
+
+A randomized soak test of the raw path, and the reading of the specification
+that its failures led to, found the cases of the following table.
+
+.. list-table:: Review of the soak-test faults
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 38
+     - A raw-history read launched while frozen waited for a write phase
+       without a beat write. When the unfreeze took effect first, the beats
+       of the new crossing took every write phase, so the read never got
+       ``pready`` and the bus hung until ``presetn`` (small build, seed 1,
+       ``a_raw_ack_bound`` and ``a_apb_ready_in_time``). A spy read could wait
+       behind the spy writes in the same way.
+     - Critical
+     - The specification decides such a read by the frozen status in the
+       cycle in which the word is taken, and gives that cycle. A history that
+       has restarted recording refuses a waiting read with an ``error`` line
+       on ``btp_mem_if``, and the read completes with PSLVERR. The control
+       checker checks that data comes only from a frozen history and a
+       refusal only from a recording one.
+     - ``raw_read_freeze`` (being written), the two bound checkers
+   * - 39
+     - An event whose header slot the framer took in the cycle after an
+       accepted resync was still sent, because the readout sees the resync
+       one cycle after the ports and counted the take of that cycle as sent
+       (small build, resync in phase 8).
+     - Serious
+     - In the cycle of a resync the slot buffer offers only the slots of the
+       event in transmission. The specification now gives the cycle that
+       decides whether a header slot was sent (``frame_start`` at or before
+       ``c + 3``), as the model already applied it.
+     - ``resync_header`` (being written), ``a_resync_offers_no_header``
+   * - 40
+     - ``rst_n`` low for one cycle while playback was armed or running failed
+       ``a_armed_falls``, ``a_running_falls`` and ``a_played_per_xing`` in the
+       next cycle. The RTL ends the run and disarms as specified, but the
+       three rules looked one cycle back into the reset.
+     - Minor
+     - The three rules skip the cycle after a core reset, and
+       ``a_reset_clears_run`` checks in that cycle that the run, the arming
+       and the played bit are clear.
+     - ``playback_rst_pulse`` (being written)
+   * - 41
+     - Mutant 23 made the drain read the unused second word of each group for
+       ``N`` = 4, so some data slots left one frame later with the same content
+       and order. The specification left slot readiness free, so no test
+       could kill it.
+     - Moderate
+     - The specification gives the exact cycles from which the header slot
+       and the first data slot of an event that finds the readout idle are
+       ready. The mutant delays the first data slot by one cycle, past the
+       frame of the header in the small build.
+     - Not yet run: the model does not yet apply the rule
