@@ -811,7 +811,8 @@ module btp_readout_formal
 `endif
 
   // A take finds a slot ready whenever an event still held was already
-  // copied at the take of the crossing before, with no resync since.
+  // copied at the take of the crossing before, with no resync since. A resync
+  // in the cycle of the take counts, because that cycle offers no header slot.
   logic             marked_q;
   logic [PTR_W-1:0] marked_ptr_q;
   logic [PTR_W-1:0] marked_held;
@@ -866,7 +867,7 @@ module btp_readout_formal
       c_full_take :
       cover (take_in && waited && (alloc_held == FULL_COUNT) && (copied_held == FULL_COUNT));
 `elsif BTP_FORMAL_SUPPLY
-      a_slot_supply : assert (!(take_in && waited) || (slots.ready_count != '0));
+      a_slot_supply : assert (!(take_in && waited && !resync_in) || (slots.ready_count != '0));
       a_supply_lemmas : assert (&supply_lemma);
 `endif
 `ifdef BTP_FORMAL_BOUND

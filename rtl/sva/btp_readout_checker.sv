@@ -320,7 +320,8 @@ module btp_readout_checker
   // Slot supply
   // ---------------------------------------------------------------------------
   // With frames one crossing apart, a take finds a slot ready when an event
-  // still held was already copied at the take before, with no resync since.
+  // still held was already copied at the take before, with no resync since. A
+  // resync in the cycle of the take counts, because it offers no header slot.
   localparam int unsigned GAP_W = $clog2(PHASES + 1);
 
   logic             supply_marked_q;
@@ -345,7 +346,7 @@ module btp_readout_checker
   assign supply_held = supply_ptr_q - free_ptr;
 
   a_slot_supply :
-  assert property (take && supply_marked_q && (supply_gap_q == GAP_W'(PHASES))
+  assert property (take && !resync && supply_marked_q && (supply_gap_q == GAP_W'(PHASES))
                    && (supply_held != '0) && (supply_held <= FULL_COUNT) |-> (ready_count != '0));
 
   // ---------------------------------------------------------------------------
