@@ -56,15 +56,19 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan, placement and repair
 # -----------------------------------------------------------------------------
-# The framer's first detailed-routing pass left 5,501 violations at 25 %
-# utilization, 78 % of them on M2 (2,682 end-of-line keep-outs), while global
-# route used 13 % of the tracks with no overflow. The router cannot reach the
-# pins of abutting cells, so every cell is padded by a site on each side.
+# The first detailed-routing pass left 5,501 violations in the framer (25 %
+# utilization) and 5,696 in the FIR feed (15 %), about 75 % of them on M2 and
+# most of those end-of-line keep-outs, while global route used 13 and 14 % of
+# the tracks with no overflow. The router cannot reach the pins of abutting
+# cells, so in the units that did not route every cell is padded by a site on
+# each side.
+ifneq ($(filter framer fir_feed readout history peak,$(BTP_UNIT)),)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
+endif
 ifeq ($(BTP_UNIT),framer)
 export CORE_UTILIZATION        ?= 30
 export PLACE_DENSITY           ?= 0.45
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 endif
 # Wire repeaters between the lookup macros of peak, and a write-data flop
 # between the history macros, found no free site in 2 um channels, so their
