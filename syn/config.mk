@@ -84,8 +84,8 @@ export DIE_AREA                 = 0 0 80 80
 export CORE_AREA                = 1.08 1.08 78.92 78.92
 # The FIR feed takes the coefficients of both banks of every channel, so its
 # die is sized for its pins in the same way. It is laid out at the small
-# build's size (3,384 pins on a 90 um die), because the large feed (12,738 pins, over 40,000
-# cells) did not converge in global placement on a die sized for its pins.
+# build's size (3,384 pins on a 90 um die), because the large feed (12,738
+# pins, over 40,000 cells) did not converge in global placement.
 else ifeq ($(BTP_UNIT)-$(BTP_BUILD),fir_feed-small)
 export DIE_AREA                 = 0 0 90 90
 export CORE_AREA                = 1.08 1.08 88.92 88.92
