@@ -377,6 +377,7 @@ package btp_ref_pkg;
     bit energy_care[NUM_CHANNELS];
     bit needs_lut[NUM_CHANNELS];
     int unsigned lut_addr[NUM_CHANNELS];
+    int unsigned spy_scale[NUM_CHANNELS];
     bit warm_flag;
     bit sat_flag;
     bit sat_unsure;
@@ -404,6 +405,7 @@ package btp_ref_pkg;
         energy_care[c] = 1;
         needs_lut[c] = 0;
         lut_addr[c] = 0;
+        spy_scale[c] = 0;
       end
     endfunction
 
@@ -1180,7 +1182,7 @@ package btp_ref_pkg;
       if (age >= X_SCALE && age < X_SCALE + SCHED_CYCLES) decide_energies(x, age - X_SCALE);
       if (age >= X_LUT && age < X_LUT + SCHED_CYCLES) read_luts(cycle, x, age - X_LUT);
       if (RAW_PATH_BUILT && age == X_LUT + SCHED_CYCLES - 1)
-        raw.record_spy(x.t0, x.fir, x.enabled, scale, x.energy, x.energy_care);
+        raw.record_spy(x.t0, x.fir, x.enabled, x.spy_scale, x.energy, x.energy_care);
       if (age == X_FRAME - 4) begin
         foreach (lane_mode[l]) begin
           x.lane_mode[l]  = lane_mode[l];
@@ -1279,6 +1281,7 @@ package btp_ref_pkg;
         int unsigned chosen;
         bit any;
         if (job_sched(HALVES * c + 1) != sched) continue;
+        x.spy_scale[c] = scale[c];
         if (!x.enabled[c]) begin
           x.energy[c] = '0;
           x.energy_care[c] = 1;
