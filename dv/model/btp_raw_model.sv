@@ -348,6 +348,7 @@ package btp_raw_model_pkg;
     longint unsigned last_frame;
     longint unsigned resync_cycle;
     bit              resynced;
+    bit              overflow_open;
     int unsigned     clear_epoch;
 
     function int unsigned data_slots();
@@ -448,6 +449,8 @@ package btp_raw_model_pkg;
     bit                           apb_open;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
+    bit                           core_reset_seen;
+    longint unsigned              core_reset_last;
     btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
@@ -471,6 +474,8 @@ package btp_raw_model_pkg;
       seq = -1;
       apb_open = 0;
       preset_seen = 0;
+      core_reset_seen = 0;
+      core_reset_last = 0;
       cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
@@ -546,6 +551,8 @@ package btp_raw_model_pkg;
     function void step(longint unsigned cycle, btp_port_sample_t in, btp_raw_facts_t facts);
       now = cycle;
       if (!in.rst_n) begin
+        core_reset_seen = 1;
+        core_reset_last = cycle;
         core_reset(cycle);
         observe_apb(cycle, in);
         return;
@@ -931,6 +938,7 @@ package btp_raw_model_pkg;
       e.header_seen = 0;
       e.last_seen = 0;
       e.resynced = 0;
+      e.overflow_open = 0;
       e.clear_epoch = clear_epoch;
       events.push_back(e);
       events_accepted++;
@@ -985,7 +993,8 @@ package btp_raw_model_pkg;
           idle_from = previous.last_frame + FRAME_BEATS;
       end
       if (cycle < idle_from + STALE_MARGIN) return;
-      set_dropped(e);
+      if (e.resynced) set_overflow_open(e);
+      else set_dropped(e);
       stream_index++;
     endfunction
 
@@ -1069,6 +1078,16 @@ package btp_raw_model_pkg;
       end
     endfunction
 
+    // An undecided accept that a resync met and whose header never came was
+    // dropped either on a full derandomizer or by the resync, so the overflow
+    // counter and flag may or may not count it.
+    local function void set_overflow_open(btp_raw_event e);
+      if (e.state == EV_MAYBE) events_maybe--;
+      else if (e.clear_epoch == clear_epoch) overflow_high++;
+      e.state = EV_RESYNC_DROP;
+      e.overflow_open = 1;
+    endfunction
+
     local function void set_kept(btp_raw_event e);
       if (e.state == EV_MAYBE) begin
         events_maybe--;
@@ -1130,7 +1149,10 @@ package btp_raw_model_pkg;
         btp_raw_event e;
         e = events[i];
         case (e.state)
-          EV_MAYBE, EV_PENDING: set_dropped(e);
+          EV_MAYBE, EV_PENDING: begin
+            if (e.resynced) set_overflow_open(e);
+            else set_dropped(e);
+          end
           EV_RESYNC_MAYBE: e.state = EV_RESYNC_DROP;
           EV_KEEP: begin
             message = {
@@ -1421,6 +1443,13 @@ package btp_raw_model_pkg;
           if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
           else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
           else expected_error = EXPECT_1;
+
+          // The specification gives no outcome for a history read that rst_n
+          // meets after its first access cycle, so either is taken.
+          if (core_reset_seen && core_reset_last >= first && expected_error != EXPECT_1) begin
+            expected_error = EXPECT_ANY;
+            care = '0;
+          end
         end
       endcase
 
@@ -1463,7 +1492,8 @@ package btp_raw_model_pkg;
           expected = EXPECT_1;
           break;
         end
-        if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING}) expected = EXPECT_ANY;
+        if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING} || e.overflow_open)
+          expected = EXPECT_ANY;
       end
       if (overflow_clear_cycle + RAW_SLACK > cycle && overflow_clear_cycle > 1 + RAW_SLACK &&
           expected == EXPECT_0)
