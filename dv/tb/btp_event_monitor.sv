@@ -54,6 +54,11 @@ module btp_event_monitor
   bit              skipping;
   longint unsigned previous_start;
 
+  // Core reset cycles before the next frame
+  bit              after_reset;
+  longint unsigned reset_first;
+  longint unsigned reset_last;
+
   function automatic void abandon();
     in_event = 1'b0;
     skipping = 1'b0;
@@ -209,7 +214,18 @@ module btp_event_monitor
       return;
     end
 
-    overflow = model_raw.overflow_flag(previous_start, start);
+    // An accept dropped in the last cycles before a core reset has no frame
+    // before it, and the specification does not say whether the first frame
+    // after the reset carries its OVERFLOW, so that frame may or may not.
+    if (after_reset) begin
+      overflow = model_raw.overflow_flag(reset_last + OVERFLOW_LEAD, start);
+      if (overflow == EXPECT_0 &&
+          model_raw.overflow_flag(reset_first - 1, reset_last + OVERFLOW_LEAD) != EXPECT_0)
+        overflow = EXPECT_ANY;
+      after_reset = 1'b0;
+    end else begin
+      overflow = model_raw.overflow_flag(previous_start, start);
+    end
     frozen = model_raw.frozen_flag(start);
     previous_start = start;
     gap = 1'b0;
@@ -253,12 +269,18 @@ module btp_event_monitor
     in_frame = 1'b0;
     beat_count = 0;
     start_cycle = 0;
+    after_reset = 1'b0;
+    reset_first = 0;
+    reset_last = 0;
     abandon();
     forever begin
       @(negedge clk);
       if (!rst_n) begin
         in_frame = 1'b0;
         abandon();
+        if (!after_reset) reset_first = cycle;
+        after_reset = 1'b1;
+        reset_last  = cycle;
       end else begin
         if (frame_start) begin
           in_frame    = 1'b1;

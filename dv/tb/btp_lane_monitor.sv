@@ -41,25 +41,44 @@ module btp_lane_monitor
   // cycles after its access cycle.
   localparam int unsigned MODE_LEAD = FRAMER_LEAD + 1;
 
-  int              mode_old [NUM_LANES];
-  int              mode_new [NUM_LANES];
-  longint unsigned mode_from[NUM_LANES];
+  // The last changes of each lane, newest first, so that writes closer
+  // together than a frame are told apart
+  localparam int unsigned MODE_HISTORY = 4;
+
+  int              mode_value[NUM_LANES] [MODE_HISTORY];
+  longint unsigned mode_start[NUM_LANES] [MODE_HISTORY];
 
   function automatic void set_mode(int lane, int mode, longint unsigned access);
+    longint unsigned from;
     if (lane < 0 || lane >= int'(NUM_LANES) || mode < 0 || mode > 3) begin
       errors++;
       $display("ERROR monitor: set_mode(%0d, %0d) is out of range", lane, mode);
       return;
     end
-    mode_old[lane]  = mode_of(lane, access + longint'(MODE_LEAD));
-    mode_new[lane]  = mode;
-    mode_from[lane] = access + longint'(MODE_LEAD);
+    from = access + longint'(MODE_LEAD);
+
+    // A change replaces any that would take effect at or after it
+    for (int n = 0; n < int'(MODE_HISTORY) - 1 && mode_start[lane][0] >= from; n++) begin
+      for (int i = 0; i < MODE_HISTORY - 1; i++) begin
+        mode_value[lane][i] = mode_value[lane][i+1];
+        mode_start[lane][i] = mode_start[lane][i+1];
+      end
+    end
+    for (int i = MODE_HISTORY - 1; i > 0; i--) begin
+      mode_value[lane][i] = mode_value[lane][i-1];
+      mode_start[lane][i] = mode_start[lane][i-1];
+    end
+    mode_value[lane][0] = mode;
+    mode_start[lane][0] = from;
   endfunction
 
   // Lane numbers index arrays, so only their low bits are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int mode_of(int unsigned lane, longint unsigned start);
-    return (start >= mode_from[lane]) ? mode_new[lane] : mode_old[lane];
+    for (int i = 0; i < MODE_HISTORY; i++) begin
+      if (start >= mode_start[lane][i]) return mode_value[lane][i];
+    end
+    return mode_value[lane][MODE_HISTORY-1];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -374,8 +393,8 @@ module btp_lane_monitor
     // The configuration reset restores the filtered mode like a write in this cycle
     if (!presetn) begin
       for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-        if (mode_new[lane] != int'(LANE_FILTERED) ||
-            mode_from[lane] > cycle + longint'(MODE_LEAD)) begin
+        if (mode_value[lane][0] != int'(LANE_FILTERED) ||
+            mode_start[lane][0] > cycle + longint'(MODE_LEAD)) begin
           set_mode(int'(lane), int'(LANE_FILTERED), cycle);
         end
       end
@@ -398,9 +417,10 @@ module btp_lane_monitor
     armed       = 1'b0;
     reset_seen  = 1'b0;
     for (int unsigned lane = 0; lane < NUM_LANES; lane++) begin
-      mode_old[lane]  = int'(LANE_FILTERED);
-      mode_new[lane]  = int'(LANE_FILTERED);
-      mode_from[lane] = 0;
+      for (int i = 0; i < MODE_HISTORY; i++) begin
+        mode_value[lane][i] = int'(LANE_FILTERED);
+        mode_start[lane][i] = 0;
+      end
       prbs[lane]      = '{history: '1, trained: 0};
       for (int mode = 0; mode < 4; mode++) lane_frames[lane][mode] = 0;
     end
