@@ -57,7 +57,7 @@ SIM_PREFIX := $(if $(filter 1,$(COVERAGE)),cov_,)
 # -----------------------------------------------------------------------------
 .PHONY: all ci lint elab binaries vectors test test-one test-asap7 coverage coverage-report \
         formal mutants mutants-draw synth pnr netlist-x netlist-test power power-routed \
-        routed-runs readout-rate test-raw-load clean
+        routed-runs readout-rate test-raw-load soak clean
 
 all: lint elab test
 
@@ -215,6 +215,20 @@ test-raw-load: $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
 	  grep -E '^(OVERFLOW|EVENTS|TEST) ' $(BUILD_DIR)/$$b/logs/raw_load_full.log | sed "s/^/$$b /"; \
 	  [ $$status -eq 0 ] || exit 1; \
 	done
+
+# Randomized soak of the raw path, many seeds, outside CI. Each seed gets its
+# verdict and each build a summary line. A seed listed as a known failure
+# still counts as failed.
+SOAK_SEEDS    ?= 1 2 3 4 5 6 7 8
+SOAK_XINGS    ?= 20000
+SOAK_BUILDS   ?= $(BUILDS)
+SOAK_PLUSARGS ?=
+SOAK_WALL_S   ?= 3600
+
+soak: $(foreach b,$(SOAK_BUILDS),$(BUILD_DIR)/$(b)/obj/Vbtp_tb)
+	$(PYTHON) dv/scripts/btp_run_tests.py --builds $(SOAK_BUILDS) --build-dir $(BUILD_DIR) \
+	  --seed $(SEED) --jobs $(JOBS) --strict --only soak --seeds $(SOAK_SEEDS) \
+	  --plusargs soak_xings=$(SOAK_XINGS) $(SOAK_PLUSARGS) --wall-limit $(SOAK_WALL_S)
 
 # -----------------------------------------------------------------------------
 # RTL with the ASAP7 macros and clock gates

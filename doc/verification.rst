@@ -307,6 +307,21 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``playback_edges``
      -
      -
+   * - Raw path under random load (section Soak test): accepts down to one
+       crossing apart with ``N`` 2 to 8 and ``LB`` up to 200 with the
+       derandomizer full, raw and spy freezes and unfreezes by accept and by
+       software, history reads at random times and across the freeze and
+       unfreeze edges, resyncs in every phase with shifted strobes that
+       re-lock, BCR, mask, lane-mode and bank changes, and ``presetn`` and
+       ``rst_n`` pulses of one cycle and more, all in traffic
+     - ``soak``
+     - ``cov_raw_read_at_unfreeze``, ``cov_spy_read_at_unfreeze``,
+       ``cov_raw_read_at_freeze``, ``cov_spy_read_at_freeze``,
+       ``cov_accept_full_max_lookback``, ``cg_resync_phase``,
+       ``cov_resync_before_header_take``,
+       ``cov_apb_reset_pulse_in_traffic``,
+       ``cov_core_reset_pulse_in_traffic``, ``cov_apb_reset_across_start``
+     -
    * - Target: energies within 1 LSB of the NumPy model of the chain, and
        99 % of shaped pulses above 10 counts in the right crossing, with the
        misses printed
@@ -330,11 +345,6 @@ The following rules have no top-level test that checks them.
   frozen. None of these shows at the ports. The gating assertions of section
   Power run, the FIR proofs of section Formal proofs and the macro clock
   check of section Macro clocks cover parts of them.
-* A spy word is written with the ``SCALE`` of its crossing. The reference
-  model takes ``SCALE`` for the spy words at the end of the crossing's LUT
-  reads rather than at the cycle of section Configuration timing, so a test
-  must not read the spy words of a crossing whose ``SCALE`` was written
-  during it.
 * The reference model accepts the old value of a LUT entry in a chain read up
   to four cycles after the ``pready`` of the write that changed it. The
   interface specification, section Memories, lets a chain read in the
@@ -443,6 +453,36 @@ are listed in the following table.
        a test pulse, and the timer re-locks within 10 cycles of the pulse
    * - ``cov_test_write_relock_pulse``
      - The same, for a write
+
+   * - ``cov_raw_read_at_unfreeze``
+     - A raw-history read is in its access phase in the crossing start with
+       which a raw unfreeze takes effect. Only an unfreeze written while the
+       derandomizer is empty is placed, because the ports do not show when
+       the wait for copies ends
+   * - ``cov_spy_read_at_unfreeze``
+     - A spy-history read is in its access phase in the cycle from which a
+       spy unfreeze clears ``STATUS.SPY_FROZEN``
+   * - ``cov_raw_read_at_freeze``
+     - A raw-history read is in its access phase in the cycle from which a
+       raw freeze sets ``STATUS.RAW_FROZEN``
+   * - ``cov_spy_read_at_freeze``
+     - The same, for the spy history and ``STATUS.SPY_FROZEN``
+   * - ``cov_resync_before_header_take``
+     - A resync is accepted four cycles before a frame start, in the cycle
+       before the framer takes the slots of that frame, while an event whose
+       header slot is unsent waits in the derandomizer
+   * - ``cov_apb_reset_pulse_in_traffic``
+     - ``presetn`` is low for exactly one cycle while frames are being sent
+   * - ``cov_core_reset_pulse_in_traffic``
+     - The same, for ``rst_n``
+   * - ``cov_apb_reset_across_start``
+     - ``presetn`` is low in the cycle before a crossing start and in the
+       cycle of that start
+
+The freeze and unfreeze cover points follow each history from the triggers
+and unfreezes at the ports, with the status timing of the interface
+specification, section Freeze. They do not follow re-locks, so a point next to
+a re-lock may be placed a few cycles off.
 
 The playback cover points follow ``PLAYBACK_ARMED`` from the writes and the
 pulses alone, so a pulse during a run, which the specification refuses, is
@@ -826,6 +866,7 @@ The make targets of the verification are listed in the following table.
    ``make coverage``    The same suite on the coverage builds, then the report
    ``make ci``          ``lint``, ``elab``, ``test``, ``coverage``, ``formal`` and
                         ``mutants``, each run even if an earlier one failed
+   ``make soak``        The soak test over many seeds (``SOAK_SEEDS``), outside CI
    ===================  ==============================================================
 
 In ``make ci`` the suite runs once, on the coverage builds, and gives both the
@@ -839,6 +880,88 @@ it in the same way. Called directly, every test is inlined into the one
 coroutine of the test sequence, a C++ function of over 100,000 lines that GCC
 takes tens of minutes to compile at ``-O1``. Verilator's ``no_inline_task`` is
 not used because it refuses tasks that use variables of the testbench.
+
+Soak test
+---------
+
+The ``soak`` test runs random traffic on the raw path for a number of
+crossings (``+soak_xings``, 10,000 by default) and then waits until every
+event is out. Every channel starts enabled with noisy input. Three processes
+drive the block at once, and the reference model, the monitors and the bound
+checkers check every frame, event and APB transfer as in any other test. The
+stimulus is given in the following table.
+
+.. list-table:: Soak stimulus
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Process
+     - Stimulus
+   * - Commands
+     - Accepts in phase 0 at a random spacing of 0 to 150 crossings, about
+       half of them back to back, with a burst of 8 to 14 back-to-back
+       accepts now and then. BCR in phase 0 and, rarely, in another phase.
+       A resync in a random phase about once in 60 crossings, six in ten
+       with the next strobe shifted by -10 to +10 cycles, so that it
+       re-locks. Commands are placed on the strobes of the ADC model.
+   * - Software
+     - Raw and spy history reads at random addresses, some outside the
+       mapped words. Register reads of ``STATUS``, ``RAW_POS``,
+       ``SPY_POS``, ``EVENT_NUM``, ``OVERFLOW_COUNT`` and
+       ``READOUT_CFG``. Raw and spy triggers and unfreezes, each followed in
+       most cases by a history read placed so that its access phase spans
+       the cycle in which the status changes. ``FREEZE_CFG``,
+       ``READOUT_CFG`` (``LB`` 200 in four writes of ten, some values out of
+       range), ``MASK`` (some whole beats masked), ``LANE_MODE`` (all four
+       modes), ``BANK_SWAP`` and the overflow clears. After ``presetn`` the
+       mask, the raw-path registers and four channels are written again.
+   * - Resets
+     - Every 1,500 to 5,000 cycles, ``presetn`` (one cycle, or 2 to 6
+       cycles, half of these from the cycle before a crossing start) or
+       ``rst_n`` (one cycle, or 2 to 8 cycles)
+
+The following stimulus is left out, each for the reason given.
+
+* A raw unfreeze before ``STATUS.RAW_FROZEN`` is set, or while an earlier
+  raw unfreeze waits. The interface specification gives no outcome for
+  either.
+* A raw trigger, by software or on an accept, while a raw unfreeze waits for
+  copies. The wait ends in a cycle that the ports do not show, and the model
+  cannot tell whether the trigger finds the history frozen.
+* A raw trigger in the crossing with which a raw unfreeze takes effect, and
+  within four cycles of any edge of ``STATUS.RAW_FROZEN``. The specification
+  does not say whether the trigger acts while the status still shows the
+  history frozen.
+* An accept in the access cycle of a ``READOUT_CFG`` or ``FREEZE_CFG``
+  write. The specification does not say whether the accept takes the old or
+  the new value.
+* Playback, which other tests cover.
+
+A full run of ``make test`` runs the soak test with the seeds 1, 2 and 3 in
+each build, under the names ``soak_seed1`` to ``soak_seed3``. ``make soak``
+runs it with every seed of ``SOAK_SEEDS`` for ``SOAK_XINGS`` crossings
+(20,000 by default) in each build of ``SOAK_BUILDS``, prints a verdict for
+every seed and a count of the seeds passed in each build, and fails when one
+seed fails, including a seed listed as a known failure. The plusargs of the
+test are given in the following table. ``SOAK_PLUSARGS`` passes them to
+``make soak`` without the leading plus.
+
+.. table:: Soak plusargs
+
+   ============================  ==================================================
+   Plusarg                       Effect
+   ============================  ==================================================
+   ``+soak_xings=N``             Crossings of random traffic
+   ``+soak_no_unfreeze_reads``   No raw-history read from a raw unfreeze until it
+                                 has taken effect
+   ``+soak_no_resets``           No ``presetn`` or ``rst_n`` pulse
+   ``+soak_no_resyncs``          No resync
+   ``+soak_trace``               One line for each stimulus sent
+   ============================  ==================================================
+
+The fixed seeds of ``make test`` always run the full stimulus. At the end the
+test prints the count of each stimulus kind, the checks made, and how often it
+reached each soak cover point and each resync phase.
 
 Power run
 ---------

@@ -14,6 +14,7 @@ import time
 
 KNOWN_FAILURES = "dv/tests/known_failures.txt"
 WALL_LIMIT_S = 900
+wall_limit = WALL_LIMIT_S
 UNIT_TESTS = {
     "fir_unit": "fir_obj/Vbtp_fir_tb",
     "readout_unit": "readout_obj/Vbtp_readout_tb",
@@ -21,7 +22,11 @@ UNIT_TESTS = {
 
 # Longest runs, longest first. They start before the rest, large build first,
 # so that none of them is left to run alone at the end of the step.
-LONG_TESTS = ["raw_load", "random", "raw_freeze", "playback", "pulses", "playback_resets"]
+LONG_TESTS = ["soak", "raw_load", "random", "raw_freeze", "playback", "pulses", "playback_resets"]
+
+# Randomized tests that a full run starts once per fixed seed, each under the
+# name test_seedN. Run alone with --only, they take --seed.
+FIXED_SEEDS = {"soak": [1, 2, 3]}
 
 
 def load_known_failures(path):
@@ -52,8 +57,16 @@ def list_tests(binary):
     return names
 
 
+def seeded_name(name, seed):
+    return f"{name}_seed{seed}"
+
+
+def base_name(name):
+    return re.sub(r"_seed\d+$", "", name)
+
+
 def start_rank(job):
-    build, name = job[0], job[1]
+    build, name = job[0], base_name(job[1])
     rank = LONG_TESTS.index(name) if name in LONG_TESTS else len(LONG_TESTS)
     return rank, build != "large"
 
@@ -63,13 +76,13 @@ def run_one(job):
     start = time.monotonic()
     try:
         result = subprocess.run(command, capture_output=True, text=True,
-                                timeout=WALL_LIMIT_S, check=False)
+                                timeout=wall_limit, check=False)
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as expired:
         output = (expired.stdout or b"").decode(errors="replace") if isinstance(
             expired.stdout, bytes) else (expired.stdout or "")
-        output += f"\nwall-clock limit of {WALL_LIMIT_S} s reached\n"
+        output += f"\nwall-clock limit of {wall_limit} s reached\n"
         code = -1
     with open(log_path, "w", encoding="utf-8") as handle:
         handle.write(" ".join(command) + "\n")
@@ -89,7 +102,15 @@ def main():
                         help="count known failures as failures (mutant runs)")
     parser.add_argument("--coverage", action="store_true",
                         help="run the coverage builds and keep one data file per test")
+    parser.add_argument("--seeds", nargs="*", type=int, default=[],
+                        help="run each selected top-level test once per seed")
+    parser.add_argument("--plusargs", nargs="*", default=[],
+                        help="extra plusargs of the top-level tests, without the plus")
+    parser.add_argument("--wall-limit", type=int, default=WALL_LIMIT_S,
+                        help="wall-clock limit of one run in seconds")
     args = parser.parse_args()
+    global wall_limit
+    wall_limit = args.wall_limit
     prefix = "cov_" if args.coverage else ""
 
     known = {} if args.strict else load_known_failures(KNOWN_FAILURES)
@@ -111,12 +132,20 @@ def main():
         for name in top_names:
             if args.only and name not in args.only:
                 continue
-            command = [tb, f"+test={name}", f"+seed={args.seed}", f"+vectors={vectors}",
-                       "+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
-            if args.coverage:
-                command.append(f"+verilator+coverage+file+{coverage_dir}/{name}.dat")
-            jobs.append((build, name, command, os.path.join(logs, f"{name}.log"),
-                         rf"^TEST PASSED {re.escape(name)}\b"))
+            if args.seeds:
+                runs = [(seeded_name(name, seed), seed) for seed in args.seeds]
+            elif name in FIXED_SEEDS and not args.only:
+                runs = [(seeded_name(name, seed), seed) for seed in FIXED_SEEDS[name]]
+            else:
+                runs = [(name, args.seed)]
+            for run_name, seed in runs:
+                command = [tb, f"+test={name}", f"+seed={seed}", f"+vectors={vectors}",
+                           "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+                command += [f"+{plusarg}" for plusarg in args.plusargs]
+                if args.coverage:
+                    command.append(f"+verilator+coverage+file+{coverage_dir}/{run_name}.dat")
+                jobs.append((build, run_name, command, os.path.join(logs, f"{run_name}.log"),
+                             rf"^TEST PASSED {re.escape(name)}\b"))
         for name, binary in UNIT_TESTS.items():
             if args.only and name not in args.only:
                 continue
@@ -180,6 +209,11 @@ def main():
         print(f"listed as a known failure but passed: {build} {name}")
     for build, name in failed:
         print(f"failed: {build} {name} (log in {args.build_dir}/{build}/logs/{name}.log)")
+    if args.seeds:
+        for build in args.builds:
+            for name in sorted({base_name(n) for b, n, _, _ in results if b == build}):
+                runs = [p for b, n, p, _ in results if b == build and base_name(n) == name]
+                print(f"{build} {name}: {sum(runs)} of {len(runs)} seeds passed")
     print(f"tests: {passed} passed, {len(failed)} failed")
     if known_failed:
         print(f"known failures, not counted as failed: {len(known_failed)}")

@@ -561,6 +561,156 @@ module btp_cover
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Freeze and unfreeze edges of both histories, for the soak corners
+  // ---------------------------------------------------------------------------
+  // A freeze takes effect when the frozen status is set, T(a+1) + BEATS + 2
+  // (raw) or T(a+1) + 26 (spy). A raw unfreeze sent with the derandomizer
+  // empty takes effect at the first crossing start at or after its access
+  // cycle, and a spy unfreeze when its status clears. A raw unfreeze that
+  // waits for copies is not placed, because the ports do not show its end.
+  // Re-locks are not followed, so a corner next to one may be misplaced.
+  localparam int unsigned RAW_FREEZE_DONE = PHASES + BEATS + 2;
+  localparam int unsigned SPY_FREEZE_DONE = PHASES + 26;
+  localparam int unsigned SPY_RESUME_EARLY = 4;
+  localparam int unsigned SPY_RESUME_DONE = 15;
+
+  typedef enum logic [2:0] {
+    HIST_RECORDING,
+    HIST_STOPPING,
+    HIST_FROZEN,
+    HIST_RESUMING,
+    HIST_WAITING
+  } hist_e;
+
+  hist_e       raw_hist_q;
+  hist_e       spy_hist_q;
+  int unsigned raw_countdown_q;
+  int unsigned spy_countdown_q;
+  logic        raw_read_busy;
+  logic        spy_read_busy;
+  logic        raw_freeze_now;
+  logic        raw_unfreeze_now;
+  logic        spy_freeze_now;
+  logic        spy_unfreeze_now;
+  logic        xing_start;
+  logic        raw_read_at_freeze;
+  logic        raw_read_at_unfreeze;
+  logic        spy_read_at_freeze;
+  logic        spy_read_at_unfreeze;
+
+  assign xing_start = timer_on && phase == '0;
+  assign raw_read_busy = psel && penable && !pwrite && memory_of(paddr) == MEMORY_RAW;
+  assign spy_read_busy = psel && penable && !pwrite && memory_of(paddr) == MEMORY_SPY;
+  assign raw_freeze_now = raw_hist_q == HIST_STOPPING && raw_countdown_q == 1;
+  assign spy_freeze_now = spy_hist_q == HIST_STOPPING && spy_countdown_q == 1;
+  assign raw_unfreeze_now = raw_hist_q == HIST_RESUMING && xing_start;
+  assign spy_unfreeze_now = spy_hist_q == HIST_RESUMING && spy_countdown_q == 1;
+  assign raw_read_at_freeze = rst_n && raw_freeze_now && raw_read_busy;
+  assign raw_read_at_unfreeze = rst_n && raw_unfreeze_now && raw_read_busy;
+  assign spy_read_at_freeze = rst_n && spy_freeze_now && spy_read_busy;
+  assign spy_read_at_unfreeze = rst_n && spy_unfreeze_now && spy_read_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      raw_hist_q      <= HIST_RECORDING;
+      spy_hist_q      <= HIST_RECORDING;
+      raw_countdown_q <= 0;
+      spy_countdown_q <= 0;
+    end else begin
+      if (raw_countdown_q != 0) raw_countdown_q <= raw_countdown_q - 1;
+      case (raw_hist_q)
+        HIST_RECORDING: begin
+          if (raw_trigger) begin
+            raw_hist_q      <= HIST_STOPPING;
+            raw_countdown_q <= RAW_FREEZE_DONE - 32'(phase);
+          end
+        end
+        HIST_STOPPING: if (raw_freeze_now) raw_hist_q <= HIST_FROZEN;
+        HIST_FROZEN: begin
+          if (raw_unfreeze && events_q == 0) begin
+            raw_hist_q <= xing_start ? HIST_RECORDING : HIST_RESUMING;
+          end else if (raw_unfreeze) begin
+            raw_hist_q <= HIST_WAITING;
+          end
+        end
+        HIST_RESUMING: if (raw_unfreeze_now) raw_hist_q <= HIST_RECORDING;
+        default: if (events_q == 0 && xing_start) raw_hist_q <= HIST_RECORDING;
+      endcase
+
+      if (spy_countdown_q != 0) spy_countdown_q <= spy_countdown_q - 1;
+      case (spy_hist_q)
+        HIST_RECORDING: begin
+          if (spy_trigger) begin
+            spy_hist_q      <= HIST_STOPPING;
+            spy_countdown_q <= SPY_FREEZE_DONE - 32'(phase);
+          end
+        end
+        HIST_STOPPING: if (spy_freeze_now) spy_hist_q <= HIST_FROZEN;
+        HIST_FROZEN: begin
+          if (spy_unfreeze) begin
+            spy_hist_q      <= HIST_RESUMING;
+            spy_countdown_q <= (phase <= 1) ? SPY_RESUME_EARLY - 32'(phase) :
+                SPY_RESUME_DONE - 32'(phase);
+          end
+        end
+        default: if (spy_unfreeze_now) spy_hist_q <= HIST_RECORDING;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resync before a header slot is taken, and short reset pulses
+  // ---------------------------------------------------------------------------
+  // The framer takes the slots of a frame three cycles before frame_start, so
+  // a resync four cycles before it, with an event whose header slot is unsent,
+  // comes in the cycle before the take.
+  localparam int unsigned TAKE_AHEAD = FRAMER_LEAD + 1;
+
+  logic [TAKE_AHEAD-1:0] resync_waiting_q;
+  logic                  rst_n_q2;
+  logic                  presetn_q2;
+  logic                  resync_before_take;
+  logic                  core_reset_pulse;
+  logic                  apb_reset_pulse;
+  logic                  apb_reset_across_start;
+
+  always_ff @(posedge clk) begin
+    resync_waiting_q <= {resync_waiting_q[TAKE_AHEAD-2:0],
+                         resync_ok && events_q > (in_flight_q ? 1 : 0)};
+    rst_n_q2         <= rst_n_q;
+    presetn_q2       <= presetn_q;
+  end
+
+  assign resync_before_take = rst_n && frame_start && resync_waiting_q[TAKE_AHEAD-1];
+  assign core_reset_pulse = rst_n && !rst_n_q && rst_n_q2 && presetn && traffic;
+  assign apb_reset_pulse = presetn && !presetn_q && presetn_q2 && rst_n && traffic;
+  assign apb_reset_across_start = !presetn && !presetn_q && xing_start;
+
+  // Hits of the soak corners, which the soak test prints
+  int unsigned soak_hits[8];
+  int unsigned resync_phase_hits[PHASES];
+  int unsigned full_max_lookback_hits;
+
+  initial begin
+    foreach (soak_hits[i]) soak_hits[i] = 0;
+    foreach (resync_phase_hits[i]) resync_phase_hits[i] = 0;
+    full_max_lookback_hits = 0;
+  end
+
+  always @(posedge clk) begin
+    if (raw_read_at_unfreeze) soak_hits[0]++;
+    if (spy_read_at_unfreeze) soak_hits[1]++;
+    if (raw_read_at_freeze) soak_hits[2]++;
+    if (spy_read_at_freeze) soak_hits[3]++;
+    if (resync_before_take) soak_hits[4]++;
+    if (apb_reset_pulse) soak_hits[5]++;
+    if (core_reset_pulse) soak_hits[6]++;
+    if (apb_reset_across_start) soak_hits[7]++;
+    if (resync_ok) resync_phase_hits[phase]++;
+    if (accept_full && lookback_q == LOOKBACK_W'(LOOKBACK_MAX)) full_max_lookback_hits++;
+  end
+
   cov_mode_change_in_flight :
   cover property (@(posedge clk) mode_write && in_flight_q);
 
@@ -660,5 +810,29 @@ module btp_cover
   cov_test_write_relock_pulse :
   cover property (@(posedge clk) timer_relock && pulse_age_q != 0 && pulse_age_q < PHASES &&
                   (test_write_after_pulse_q || (test_first_after_pulse && pwrite)));
+
+  cov_raw_read_at_unfreeze :
+  cover property (@(posedge clk) raw_read_at_unfreeze);
+
+  cov_spy_read_at_unfreeze :
+  cover property (@(posedge clk) spy_read_at_unfreeze);
+
+  cov_raw_read_at_freeze :
+  cover property (@(posedge clk) raw_read_at_freeze);
+
+  cov_spy_read_at_freeze :
+  cover property (@(posedge clk) spy_read_at_freeze);
+
+  cov_resync_before_header_take :
+  cover property (@(posedge clk) resync_before_take);
+
+  cov_apb_reset_pulse_in_traffic :
+  cover property (@(posedge clk) apb_reset_pulse);
+
+  cov_core_reset_pulse_in_traffic :
+  cover property (@(posedge clk) core_reset_pulse);
+
+  cov_apb_reset_across_start :
+  cover property (@(posedge clk) apb_reset_across_start);
 
 endmodule

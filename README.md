@@ -65,6 +65,7 @@ Icarus Verilog.
 | `make formal` | SymbiYosys proofs of the readout, framer, FIR schedule and control properties at the small build's sizes |
 | `make mutants` | Each one-line RTL fault of `dv/mutants.tsv` against its tests (small build and unit testbenches first), or its eqy proof |
 | `make test-raw-load` | The full accept-rate run, 20,000 accepts |
+| `make soak` | The soak test of the raw path with every seed of `SOAK_SEEDS` for `SOAK_XINGS` crossings, a verdict per seed and a count per build |
 | `make readout-rate` | The same rate on the readout unit testbench |
 | `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
@@ -186,7 +187,7 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect never gets PREADY, so the APB bus stays stuck until `presetn`, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. The specification allows 16 cycles for a history read. A randomized soak test of the raw path under full load found it, and it still fails that way on the current RTL (small build, seed 1). The soak test is not yet part of the suite, and the fault is not fixed, so the block is not ready for release. |
+| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect never gets PREADY, so the APB bus stays stuck until `presetn`, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. The specification allows 16 cycles for a history read. The soak test (`soak`) finds it in its three fixed seeds of the small build, which are listed as known failures. The fault is not fixed, so the block is not ready for release. |
 | Further faults found by the soak test | Found on the RTL before the history fixes, and not all checked again since: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent (small build, resync in phase 8). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset, and the specification does not give the cycle in which `presetn` takes the bank. `rst_n` low for exactly one cycle while playback is armed or running fails `a_armed_falls`, `a_running_falls` and `a_played_per_xing` one cycle later, with no port differing from the model. On the current RTL the soak test also sees one frame header differ from the model. |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
