@@ -73,6 +73,7 @@ bit soak_config_lost = 1'b0;
 bit soak_unfreeze_busy = 1'b0;
 bit soak_reset_busy = 1'b0;
 bit soak_trace = 1'b0;
+longint unsigned soak_last_core_reset = 0;
 
 function automatic void soak_count(soak_kind_e kind, string detail = "");
   soak_counts[kind]++;
@@ -209,6 +210,7 @@ task automatic soak_resets();
       width = short_pulse ? 1 : $urandom_range(8, 2);
       soak_count(short_pulse ? SOAK_CORE_RESET_SHORT : SOAK_CORE_RESET, $sformatf("%0d cycles", width));
       core_reset(width);
+      soak_last_core_reset = cycle;
     end
     wait_cycles(1);
     soak_reset_busy = 1'b0;
@@ -344,6 +346,13 @@ task automatic soak_configure(bit all_channels);
   end
 endtask
 
+// The specification gives no crossing for a software trigger whose access
+// cycle comes while the timer is unlocked, after rst_n and before the first
+// strobe, so triggers wait for the lock and a few cycles more.
+function automatic bit soak_timer_locked();
+  return model.is_locked() && !soak_reset_busy && cycle > soak_last_core_reset + 2 * PHASES;
+endfunction
+
 // A raw unfreeze that waits for copies ends in a cycle that the ports do not
 // show, and the model cannot tell whether a raw trigger sent during that wait
 // finds the history frozen. No raw trigger is sent while an unfreeze is held,
@@ -352,7 +361,8 @@ endtask
 task automatic soak_raw_trigger();
   longint unsigned effect;
   longint value;
-  if (model.raw.raw_unfreeze_held() || !model.raw.st_raw_frozen.steady(cycle, cycle + 4, value))
+  if (!soak_timer_locked() || model.raw.raw_unfreeze_held() ||
+      !model.raw.st_raw_frozen.steady(cycle, cycle + 4, value))
     return;
   freeze_command(FREEZE_TRIGGER_RAW);
   soak_count(SOAK_RAW_TRIGGER, $sformatf("at %0d", apb.last_access_cycle));
@@ -362,6 +372,7 @@ endtask
 
 task automatic soak_spy_trigger();
   longint unsigned effect;
+  if (!soak_timer_locked()) return;
   freeze_command(FREEZE_TRIGGER_SPY);
   soak_count(SOAK_SPY_TRIGGER, $sformatf("at %0d", apb.last_access_cycle));
   effect = soak_xing_of(apb.last_access_cycle) + PHASES + SOAK_SPY_FREEZE_DONE;
