@@ -345,6 +345,20 @@ The following rules have no top-level test that checks them.
   frozen. None of these shows at the ports. The gating assertions of section
   Power run, the FIR proofs of section Formal proofs and the macro clock
   check of section Macro clocks cover parts of them.
+* The specification does not say what the delay lines and filter windows
+  hold after ``rst_n`` empties the pipeline. The reference model therefore
+  does not check the FIR outputs of a channel in the spy history until its
+  first warm-up after ``rst_n`` has ended. The energies of those crossings
+  are checked.
+* The specification gives no outcome for a history read that ``rst_n`` meets
+  after its first access cycle. The reference model accepts PSLVERR or any
+  data for it.
+* An accept dropped in the last cycles before ``rst_n`` has no frame before
+  the reset, and the first frame after the reset may or may not carry its
+  ``OVERFLOW``. An accept that a resync meets before its drop is decided, and
+  whose header slot never comes, may have been dropped on a full
+  derandomizer or by the resync, so ``OVERFLOW_COUNT`` and
+  ``STATUS.OVERFLOW`` may or may not count it.
 * The reference model accepts the old value of a LUT entry in a chain read up
   to four cycles after the ``pready`` of the write that changed it. The
   interface specification, section Memories, lets a chain read in the
@@ -935,6 +949,9 @@ The following stimulus is left out, each for the reason given.
 * An accept in the access cycle of a ``READOUT_CFG`` or ``FREEZE_CFG``
   write. The specification does not say whether the accept takes the old or
   the new value.
+* A software freeze trigger while the timer is unlocked after ``rst_n``, and
+  in the first two crossings after the lock. The specification gives no
+  crossing for such a trigger.
 * Playback, which other tests cover.
 
 A full run of ``make test`` runs the soak test with the seeds 1, 2 and 3 in

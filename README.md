@@ -187,8 +187,11 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect never gets PREADY, so the APB bus stays stuck until `presetn`, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. The specification allows 16 cycles for a history read. The soak test (`soak`) finds it in its three fixed seeds of the small build, which are listed as known failures. The fault is not fixed, so the block is not ready for release. |
-| Further faults found by the soak test | Found on the RTL before the history fixes, and not all checked again since: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent (small build, resync in phase 8). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset, and the specification does not give the cycle in which `presetn` takes the bank. `rst_n` low for exactly one cycle while playback is armed or running fails `a_armed_falls`, `a_running_falls` and `a_played_per_xing` one cycle later, with no port differing from the model. On the current RTL the soak test also sees one frame header differ from the model. |
+| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect gets no PREADY within the 16 cycles that the specification allows, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. Most such reads wait until the testbench gives up after 1,000 cycles, and the bus stays stuck until `presetn`. The soak test (`soak`) meets it in each of its three fixed seeds of the small build, at cycles 1,685, 2,023 and 1,180 of seeds 1, 2 and 3, and these runs are listed as known failures. The fault is not fixed, so the block is not ready for release. |
+| Spy-history read at a spy freeze or unfreeze is late | A spy-history read whose transfer is in progress when a spy freeze or unfreeze takes effect completes 23 to 704 cycles after its first access cycle, where the specification allows 16. `a_spy_req_frozen`, `a_spy_ack_bound` and `a_apb_ready_in_time` fail. The soak test meets it in every seed of the small build run with `+soak_no_unfreeze_reads` (seeds 1 to 8). |
+| Faults found again by the soak test | On the current RTL, small build, with `+soak_no_unfreeze_reads`: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent (seeds 1, 2, 4, 6, 7 and 8, each with the resync in phase 8, four cycles before the frame). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset (seed 8, at cycles 5,013 and 104,935), and the specification does not give the cycle in which `presetn` takes the bank. The soak test runs no playback, so the one-cycle `rst_n` fault of playback (`a_armed_falls`, `a_running_falls` and `a_played_per_xing`) was not checked again. No other frame header differed from the model. |
+| Bound checkers fail next to re-locks | Seen in the soak test, small build, with `+soak_no_unfreeze_reads`, with no port differing from the model: `a_no_raw_write_frozen` fails when a raw freeze's crossing a + 1 gets both its beats and a re-locking strobe follows at T(a+1) + 2 (seed 3, cycle 3,953, and seed 1, cycle 15,947), so the re-locking crossing is written after the history stopped. `a_spy_capture_to_last` and `a_spy_start_crossing` fail when two re-locks come 2 to 9 cycles apart (seed 1, cycles 26,146 and 57,118, and seed 6, cycle 102,075). `a_raw_ack_bound` fails once on a raw read at a re-lock while the raw history is frozen (seed 2, cycle 76,749). |
+| Soak stimulus left out where the specification is open | The soak test sends no raw unfreeze before `STATUS.RAW_FROZEN` is set or while another waits, no raw trigger while an unfreeze waits, in the crossing with which an unfreeze takes effect or near an edge of the frozen status, no accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write, and no software trigger while the timer is unlocked (test plan, section Soak test). In two of these the design and the model were seen to differ: an accept with a raw freeze on accept in the crossing with which a raw unfreeze takes effect does not freeze the design, and a software trigger while the timer is unlocked after `rst_n` stops the raw history after the second crossing instead of the first. |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
