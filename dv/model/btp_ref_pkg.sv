@@ -310,11 +310,15 @@ package btp_ref_pkg;
       return value;
     endfunction
 
+    // Events of one cycle go together, so that a set keeps winning over a
+    // clear of the same cycle once they are folded into the base.
     function void prune(longint unsigned now);
       if (now < 64) return;
       while (events.size() > 0 && events[0].cycle + 64 < now) begin
-        base = at(events[0].cycle);
-        void'(events.pop_front());
+        longint unsigned group;
+        group = events[0].cycle;
+        base  = at(group);
+        while (events.size() > 0 && events[0].cycle == group) void'(events.pop_front());
       end
     endfunction
   endclass
