@@ -971,6 +971,8 @@ test are given in the following table. ``SOAK_PLUSARGS`` passes them to
    ``+soak_xings=N``             Crossings of random traffic
    ``+soak_no_unfreeze_reads``   No raw-history read from a raw unfreeze until it
                                  has taken effect
+   ``+soak_no_spy_edge_reads``   No spy-history read while a spy freeze or unfreeze
+                                 is on its way
    ``+soak_no_resets``           No ``presetn`` or ``rst_n`` pulse
    ``+soak_no_resyncs``          No resync
    ``+soak_trace``               One line for each stimulus sent

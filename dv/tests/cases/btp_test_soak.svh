@@ -10,6 +10,7 @@ localparam int unsigned SOAK_DRAIN_XINGS = 600;
 localparam int unsigned SOAK_RAW_WORDS = BEAT_W / 32;
 localparam int unsigned SOAK_SPY_FREEZE_DONE = 26;
 localparam int unsigned SOAK_SPY_RESUME_DONE = 15;
+localparam int unsigned SOAK_HIST_ACCESS_MAX = 16;
 
 typedef enum int unsigned {
   SOAK_ACCEPT,
@@ -65,8 +66,20 @@ string soak_kind_names[SOAK_KINDS] = '{
 };
 
 longint unsigned soak_counts[SOAK_KINDS];
+
+string soak_corner_names[8] = '{
+    "raw_read_at_unfreeze",
+    "spy_read_at_unfreeze",
+    "raw_read_at_freeze",
+    "spy_read_at_freeze",
+    "resync_before_take",
+    "presetn_1_in_traffic",
+    "rst_n_1_in_traffic",
+    "presetn_across_start"
+};
 longint unsigned soak_end = 0;
 bit soak_no_unfreeze_reads = 1'b0;
+bit soak_no_spy_edge_reads = 1'b0;
 bit soak_no_resets = 1'b0;
 bit soak_no_resyncs = 1'b0;
 bit soak_config_lost = 1'b0;
@@ -141,6 +154,7 @@ task automatic soak_commands();
   while (cycle < soak_end) begin
     bit [3:0] request;
     int unsigned position;
+    bit resync_now;
     @(posedge clk);
     #1;
     if (!adc.active) continue;
@@ -166,8 +180,8 @@ task automatic soak_commands();
     end
 
     // Resync in any phase, the next strobe shifted so that it re-locks
-    if (request == '0 && !soak_no_resyncs && adc.shift_pending == 0 &&
-        $urandom_range(PHASES * 60) == 0) begin
+    resync_now = $urandom_range(PHASES * 60) == 0;
+    if (request == '0 && !soak_no_resyncs && adc.shift_pending == 0 && resync_now) begin
       request[3] = 1'b1;
       soak_count(SOAK_RESYNC, $sformatf("phase %0d", position));
       if ($urandom_range(9) < 6) begin
@@ -203,12 +217,12 @@ task automatic soak_resets();
       if (!short_pulse && $urandom_range(1) == 0) begin
         while (phase_of(cycle + 2) != 0) wait_cycles(1);
       end
-      soak_count(short_pulse ? SOAK_PRESET_SHORT : SOAK_PRESET, $sformatf("%0d cycles", width));
+      soak_count(short_pulse ? SOAK_PRESET_SHORT : SOAK_PRESET, $sformatf("%0d", width));
       apb_reset(width);
       soak_config_lost = 1'b1;
     end else begin
       width = short_pulse ? 1 : $urandom_range(8, 2);
-      soak_count(short_pulse ? SOAK_CORE_RESET_SHORT : SOAK_CORE_RESET, $sformatf("%0d cycles", width));
+      soak_count(short_pulse ? SOAK_CORE_RESET_SHORT : SOAK_CORE_RESET, $sformatf("%0d", width));
       core_reset(width);
       soak_last_core_reset = cycle;
     end
@@ -234,7 +248,7 @@ function automatic logic [19:0] soak_spy_address();
   int unsigned position;
   int unsigned channel;
   position = $urandom_range(SPY_XINGS - 1);
-  channel = ($urandom_range(19) == 0) ? $urandom_range(63) : $urandom_range(NUM_CHANNELS - 1);
+  channel  = ($urandom_range(19) == 0) ? $urandom_range(63) : $urandom_range(NUM_CHANNELS - 1);
   return RAW_SPY_MEM + 20'(8 * (64 * position + channel) + 4 * $urandom_range(1));
 endfunction
 
@@ -259,8 +273,18 @@ task automatic soak_raw_read();
   soak_count(SOAK_RAW_READ, $sformatf("%h done", addr));
 endtask
 
+// With +soak_no_spy_edge_reads no spy read goes out while a spy freeze or
+// unfreeze is on its way or the spy status is about to change.
+function automatic bit soak_spy_read_allowed();
+  longint value;
+  if (!soak_no_spy_edge_reads) return 1'b1;
+  if (model.raw.spy_stopping || model.raw.spy_resuming) return 1'b0;
+  return model.raw.st_spy_frozen.steady(cycle, cycle + 2 * SOAK_HIST_ACCESS_MAX, value);
+endfunction
+
 task automatic soak_spy_read();
   logic [19:0] addr;
+  if (!soak_spy_read_allowed()) return;
   addr = soak_spy_address();
   soak_read(addr);
   soak_count(SOAK_SPY_READ, $sformatf("%h done", addr));
@@ -361,9 +385,8 @@ endfunction
 task automatic soak_raw_trigger();
   longint unsigned effect;
   longint value;
-  if (!soak_timer_locked() || model.raw.raw_unfreeze_held() ||
-      !model.raw.st_raw_frozen.steady(cycle, cycle + 4, value))
-    return;
+  if (!soak_timer_locked() || model.raw.raw_unfreeze_held()) return;
+  if (!model.raw.st_raw_frozen.steady(cycle, cycle + 4, value)) return;
   freeze_command(FREEZE_TRIGGER_RAW);
   soak_count(SOAK_RAW_TRIGGER, $sformatf("at %0d", apb.last_access_cycle));
   effect = soak_xing_of(apb.last_access_cycle) + PHASES + BEATS + 2;
@@ -385,9 +408,11 @@ endtask
 task automatic soak_raw_unfreeze();
   longint value;
   longint unsigned access;
+  bit allowed;
   soak_unfreeze_busy = 1'b1;
-  if (soak_reset_busy || !model.raw.raw_is_frozen() || model.raw.raw_unfreeze_held() ||
-      !model.raw.st_raw_frozen.steady(cycle, cycle + 2, value) || value == 0) begin
+  allowed = !soak_reset_busy && model.raw.raw_is_frozen() && !model.raw.raw_unfreeze_held();
+  if (allowed) allowed = model.raw.st_raw_frozen.steady(cycle, cycle + 2, value) && value != 0;
+  if (!allowed) begin
     soak_unfreeze_busy = 1'b0;
     return;
   end
@@ -432,7 +457,12 @@ endtask
 
 task automatic soak_register_read();
   logic [19:0] registers[6] = '{
-      REG_STATUS, RAW_RAW_POS, RAW_SPY_POS, RAW_EVENT_NUM, RAW_OVERFLOW_COUNT, RAW_READOUT_CFG
+      REG_STATUS,
+      RAW_RAW_POS,
+      RAW_SPY_POS,
+      RAW_EVENT_NUM,
+      RAW_OVERFLOW_COUNT,
+      RAW_READOUT_CFG
   };
   soak_read(registers[$urandom_range(5)]);
   soak_count(SOAK_REG_READ);
@@ -483,6 +513,7 @@ task automatic test_soak();
   crossings = SOAK_XINGS_DEFAULT;
   void'($value$plusargs("soak_xings=%d", crossings));
   soak_no_unfreeze_reads = $test$plusargs("soak_no_unfreeze_reads");
+  soak_no_spy_edge_reads = $test$plusargs("soak_no_spy_edge_reads");
   soak_no_resets = $test$plusargs("soak_no_resets");
   soak_no_resyncs = $test$plusargs("soak_no_resyncs");
   soak_trace = $test$plusargs("soak_trace");
@@ -511,16 +542,22 @@ task automatic test_soak();
   raw_drain(SOAK_DRAIN_XINGS);
 
   summary = "SOAK";
-  foreach (soak_counts[k]) summary = {summary, $sformatf(" %s=%0d", soak_kind_names[k], soak_counts[k])};
+  foreach (soak_counts[k]) begin
+    summary = {summary, $sformatf(" %s=%0d", soak_kind_names[k], soak_counts[k])};
+  end
   $display("%s", summary);
-  $display("SOAK checked frames=%0d events=%0d of %0d accepted, %0d dropped, raw_reads=%0d spy_reads=%0d",
-           model.frames_checked, evmon.events_received, model.raw.events_accepted,
-           model.raw.events_dropped, model.raw.hist_reads_checked, model.raw.spy_reads_checked);
-  $display("SOAK corners raw_read_at_unfreeze=%0d spy_read_at_unfreeze=%0d raw_read_at_freeze=%0d spy_read_at_freeze=%0d resync_before_take=%0d presetn_1_in_traffic=%0d rst_n_1_in_traffic=%0d presetn_across_start=%0d full_lb200=%0d",
-           cover_points.soak_hits[0], cover_points.soak_hits[1], cover_points.soak_hits[2],
-           cover_points.soak_hits[3], cover_points.soak_hits[4], cover_points.soak_hits[5],
-           cover_points.soak_hits[6], cover_points.soak_hits[7],
-           cover_points.full_max_lookback_hits);
+  $display(
+      "SOAK checked frames=%0d events=%0d accepted=%0d dropped=%0d raw_reads=%0d spy_reads=%0d",
+      model.frames_checked, evmon.events_received, model.raw.events_accepted,
+      model.raw.events_dropped, model.raw.hist_reads_checked, model.raw.spy_reads_checked);
+
+  // Soak corners reached, in the order of the cover points
+  summary = "SOAK corners";
+  foreach (soak_corner_names[i]) begin
+    summary = {summary, $sformatf(" %s=%0d", soak_corner_names[i], cover_points.soak_hits[i])};
+  end
+  summary = {summary, $sformatf(" full_lb200=%0d", cover_points.full_max_lookback_hits)};
+  $display("%s", summary);
   summary = "SOAK resync phases";
   foreach (cover_points.resync_phase_hits[p])
     summary = {summary, $sformatf(" %0d", cover_points.resync_phase_hits[p])};
