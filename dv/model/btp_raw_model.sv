@@ -303,6 +303,7 @@ package btp_raw_model_pkg;
     logic            [   SPY_W-1:0] spy_odd     [NUM_CHANNELS];
     logic            [ENERGY_W-1:0] spy_energy  [NUM_CHANNELS];
     bit                             spy_care    [NUM_CHANNELS];
+    bit                             spy_fir_open[NUM_CHANNELS];
     bit                             spy_enabled [NUM_CHANNELS];
     bit                             spy_done;
     bit                             spy_cut;
@@ -739,7 +740,7 @@ package btp_raw_model_pkg;
     function void record_spy(longint unsigned t0, longint fir[NUM_CHANNELS][HALVES],
                              bit enabled[NUM_CHANNELS], int unsigned scale[NUM_CHANNELS],
                              logic [ENERGY_W-1:0] energy[NUM_CHANNELS],
-                             bit energy_care[NUM_CHANNELS]);
+                             bit energy_care[NUM_CHANNELS], bit fir_open[NUM_CHANNELS]);
       btp_raw_xing x;
       if (!by_t0.exists(t0)) return;
       x = by_t0[t0];
@@ -751,11 +752,13 @@ package btp_raw_model_pkg;
           x.spy_odd[c] = saturate_spy(fir[c][1] >>> scale[c]);
           x.spy_energy[c] = energy[c];
           x.spy_care[c] = energy_care[c];
+          x.spy_fir_open[c] = fir_open[c];
         end else begin
           x.spy_even[c] = '0;
           x.spy_odd[c] = '0;
           x.spy_energy[c] = '0;
           x.spy_care[c] = 1;
+          x.spy_fir_open[c] = 0;
         end
       end
       x.spy_done = 1;
@@ -1568,10 +1571,13 @@ package btp_raw_model_pkg;
       expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
       if (frozen == 0) return;
       x = spy_ring[p];
+      if (trace)
+        $display("RAW TRACE: spy read of position %0d channel %0d: %s", p, c,
+                 (x == null) ? "empty" : $sformatf("crossing %0d seq %0d", x.number, x.seq));
       if (x != null && x.seq >= seq_base) begin
         if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
         else expected = {24'd0, x.spy_energy[c]};
-        if (!x.spy_care[c]) care = '0;
+        if (!x.spy_care[c] || (h == 0 && x.spy_fir_open[c])) care = '0;
       end
       if (care == '1) spy_reads_checked++;
     endfunction

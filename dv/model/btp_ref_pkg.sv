@@ -382,6 +382,7 @@ package btp_ref_pkg;
     bit needs_lut[NUM_CHANNELS];
     int unsigned lut_addr[NUM_CHANNELS];
     int unsigned spy_scale[NUM_CHANNELS];
+    bit spy_fir_open[NUM_CHANNELS];
     bit warm_flag;
     bit sat_flag;
     bit sat_unsure;
@@ -410,6 +411,7 @@ package btp_ref_pkg;
         needs_lut[c] = 0;
         lut_addr[c] = 0;
         spy_scale[c] = 0;
+        spy_fir_open[c] = 0;
       end
     endfunction
 
@@ -487,6 +489,11 @@ package btp_ref_pkg;
     bit peak_sat[NUM_CHANNELS][HALVES];
     bit used[NUM_CHANNELS];
     int unsigned warmup[NUM_CHANNELS];
+
+    // The specification does not say what the delay lines and filter windows
+    // hold after rst_n empties the pipeline, so the FIR outputs of a channel
+    // are open in the spy history until its first warm-up after rst_n ends.
+    bit reset_warmup[NUM_CHANNELS];
     bit relock_state_pending;
     longint unsigned relock_state_at;
 
@@ -680,6 +687,7 @@ package btp_ref_pkg;
       foreach (used[c]) begin
         used[c]   = 0;
         warmup[c] = WARMUP_XINGS;
+        reset_warmup[c] = 1;
       end
       relock_state_pending = 0;
       foreach (prbs[l]) begin
@@ -1186,7 +1194,8 @@ package btp_ref_pkg;
       if (age >= X_SCALE && age < X_SCALE + SCHED_CYCLES) decide_energies(x, age - X_SCALE);
       if (age >= X_LUT && age < X_LUT + SCHED_CYCLES) read_luts(cycle, x, age - X_LUT);
       if (RAW_PATH_BUILT && age == X_LUT + SCHED_CYCLES - 1)
-        raw.record_spy(x.t0, x.fir, x.enabled, x.spy_scale, x.energy, x.energy_care);
+        raw.record_spy(x.t0, x.fir, x.enabled, x.spy_scale, x.energy, x.energy_care,
+                       x.spy_fir_open);
       if (age == X_FRAME - 4) begin
         foreach (lane_mode[l]) begin
           x.lane_mode[l]  = lane_mode[l];
@@ -1286,6 +1295,7 @@ package btp_ref_pkg;
         bit any;
         if (job_sched(HALVES * c + 1) != sched) continue;
         x.spy_scale[c] = scale[c];
+        x.spy_fir_open[c] = reset_warmup[c];
         if (!x.enabled[c]) begin
           x.energy[c] = '0;
           x.energy_care[c] = 1;
@@ -1327,6 +1337,7 @@ package btp_ref_pkg;
         x.needs_lut[c] = 0;
         if (warmup[c] != 0) begin
           warmup[c]--;
+          if (warmup[c] == 0) reset_warmup[c] = 0;
           x.warm_flag = 1;
           x.energy[c] = '0;
           if (forced) x.sat_unsure = 1;
