@@ -492,7 +492,8 @@ package btp_ref_pkg;
 
     // The specification does not say what the delay lines and filter windows
     // hold after rst_n empties the pipeline, so the FIR outputs of a channel
-    // are open in the spy history until its first warm-up after rst_n ends.
+    // are open in the spy history until its first warm-up after a rst_n that
+    // follows processed crossings ends.
     bit reset_warmup[NUM_CHANNELS];
     bit relock_state_pending;
     longint unsigned relock_state_at;
@@ -687,7 +688,7 @@ package btp_ref_pkg;
       foreach (used[c]) begin
         used[c]   = 0;
         warmup[c] = WARMUP_XINGS;
-        reset_warmup[c] = 1;
+        reset_warmup[c] = (xing_count != 0);
       end
       relock_state_pending = 0;
       foreach (prbs[l]) begin
