@@ -538,12 +538,18 @@ package btp_raw_model_pkg;
       overflow_high  = 0;
       overflow_at.delete();
       clear_epoch++;
-      if (st_raw_frozen.latest() != 0) st_raw_frozen.set(cycle + 1, 0);
-      if (st_spy_frozen.latest() != 0) st_spy_frozen.set(cycle + 1, 0);
+      clear_status(st_raw_frozen, cycle);
+      clear_status(st_spy_frozen, cycle);
       overflow_clear_cycle = cycle + 1;
-      if (st_event_num.latest() != 0) st_event_num.set(cycle + 1, 0);
-      if (st_raw_pos.latest() != 0) st_raw_pos.set(cycle + 1, 0);
-      if (st_spy_pos.latest() != 0) st_spy_pos.set(cycle + 1, 0);
+      clear_status(st_event_num, cycle);
+      clear_status(st_raw_pos, cycle);
+      clear_status(st_spy_pos, cycle);
+    endfunction
+
+    // A change scheduled after the reset, such as the end of a spy unfreeze,
+    // is dropped with it
+    local function void clear_status(btp_raw_timeline line, longint unsigned cycle);
+      if (line.latest() != 0 || line.from[$] > cycle + 1) line.set(cycle + 1, 0);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1489,8 +1495,16 @@ package btp_raw_model_pkg;
       for (int i = events.size() - 1; i >= 0; i--) begin
         btp_raw_event e;
         e = events[i];
-        if (e.accept_cycle + 1 < overflow_clear_cycle) break;
+        if (e.accept_cycle + 1 + RAW_SLACK < overflow_clear_cycle) break;
         if (e.accept_cycle > cycle) continue;
+
+        // The specification gives no cycle in which a drop sets the flag, so a
+        // clear in the cycles just after a drop may come before or after it
+        if (e.accept_cycle + 1 < overflow_clear_cycle) begin
+          if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING} || e.overflow_open)
+            expected = EXPECT_ANY;
+          continue;
+        end
         if (e.state == EV_DROP && e.accept_cycle + 1 + RAW_SLACK <= cycle) begin
           expected = EXPECT_1;
           break;
