@@ -348,8 +348,10 @@ The following rules have no top-level test that checks them.
 * The specification does not say what the delay lines and filter windows
   hold after ``rst_n`` empties the pipeline. The reference model therefore
   does not check the FIR outputs of a channel in the spy history until its
-  first warm-up after ``rst_n`` has ended. The energies of those crossings
-  are checked.
+  first warm-up has ended after a ``rst_n`` that follows processed
+  crossings. The energies of those crossings are checked. With zero samples
+  in place of the crossings before the reset, and with the samples held
+  before it, the model differed from the design in some of these words.
 * The specification gives no outcome for a history read that ``rst_n`` meets
   after its first access cycle. The reference model accepts PSLVERR or any
   data for it.

@@ -189,8 +189,10 @@ machine stopped for lack of memory is not counted as an attempt.
 |---|---|
 | Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect gets no PREADY within the 16 cycles that the specification allows, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. Most such reads wait until the testbench gives up after 1,000 cycles, and the bus stays stuck until `presetn`. The soak test (`soak`) meets it in each of its three fixed seeds of the small build, at cycles 1,685, 2,023 and 1,180 of seeds 1, 2 and 3, and these runs are listed as known failures. The fault is not fixed, so the block is not ready for release. |
 | Spy-history read at a spy freeze or unfreeze is late | A spy-history read whose transfer is in progress when a spy freeze or unfreeze takes effect completes 23 to 704 cycles after its first access cycle, where the specification allows 16. `a_spy_req_frozen`, `a_spy_ack_bound` and `a_apb_ready_in_time` fail. The soak test meets it in every seed of the small build run with `+soak_no_unfreeze_reads` (seeds 1 to 8). |
-| Faults found again by the soak test | On the current RTL, small build, with `+soak_no_unfreeze_reads`: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent (seeds 1, 2, 4, 6, 7 and 8, each with the resync in phase 8, four cycles before the frame). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset (seed 8, at cycles 5,013 and 104,935), and the specification does not give the cycle in which `presetn` takes the bank. The soak test runs no playback, so the one-cycle `rst_n` fault of playback (`a_armed_falls`, `a_running_falls` and `a_played_per_xing`) was not checked again. No other frame header differed from the model. |
-| Bound checkers fail next to re-locks | Seen in the soak test, small build, with `+soak_no_unfreeze_reads`, with no port differing from the model: `a_no_raw_write_frozen` fails when a raw freeze's crossing a + 1 gets both its beats and a re-locking strobe follows at T(a+1) + 2 (seed 3, cycle 3,953, and seed 1, cycle 15,947), so the re-locking crossing is written after the history stopped. `a_spy_capture_to_last` and `a_spy_start_crossing` fail when two re-locks come 2 to 9 cycles apart (seed 1, cycles 26,146 and 57,118, and seed 6, cycle 102,075). `a_raw_ack_bound` fails once on a raw read at a re-lock while the raw history is frozen (seed 2, cycle 76,749). |
+| Faults found again by the soak test | On the current RTL, small build, seeds 1 to 12 with `+soak_no_unfreeze_reads +soak_no_spy_edge_reads`: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent. Nine of the twelve seeds meet it 15 times, each with the resync in phase 8, four cycles before the frame (seed 2 at cycle 23,576, for example). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset (seeds 1, 11 and 12, all with one-cycle pulses, and seed 8 with `+soak_no_unfreeze_reads` alone), and the specification does not give the cycle in which `presetn` takes the bank. The soak test runs no playback, so the one-cycle `rst_n` fault of playback (`a_armed_falls`, `a_running_falls` and `a_played_per_xing`) was not checked again. No other frame header differed from the model. |
+| Crossing with all its beats taken as cut by a re-lock | A re-locking strobe at exactly T(n) + BEATS, when crossing n has all its beats, is handled by the design as if it cut crossing n, where the specification (section Crossings cut by a re-lock) counts a crossing as cut only when the strobe comes before T(n) + BEATS. `RAW_POS` then names the re-locking crossing at the ring position of crossing n (small seed 8 at cycle 59,467, 0x00050004 read where the model expects 0x00040004, and large seed 5 at cycle 71,277, re-lock at 71,271 = T(n) + 8), and a raw freeze whose crossing a + 1 is n does not stop after it (`a_no_raw_write_frozen`, small seeds 1, 3 and 8, large seeds 3, 4 and 6). Large seeds 3 and 6 also read `RAW_POS` one crossing ahead of the model. These runs used `+soak_no_unfreeze_reads`, and the seed 8 and large runs also `+soak_no_spy_edge_reads`. |
+| Old frame sent after two close re-locks | A resync accepted in the cycle of a re-locking strobe, followed by a second re-lock 7 cycles later, lets the design send the frame of a crossing before the first re-locking crossing, which the first re-lock must drop (section Resync). Small seed 8 with `+soak_no_unfreeze_reads`: re-locks at cycles 14,274 and 14,281, frame of the crossing started at 14,247 sent at 14,281. |
+| Bound checkers fail next to close re-locks | Seen in the soak test, small build, with no port differing from the model: `a_spy_capture_to_last` and `a_spy_start_crossing` fail when two re-locks come 2 to 9 cycles apart (seed 1, cycles 26,146 and 57,118, and seed 6, cycle 102,075), and `a_raw_ack_bound` fails once on a raw read at a re-lock while the raw history is frozen (seed 2, cycle 76,749). These runs used `+soak_no_unfreeze_reads`. |
 | Soak stimulus left out where the specification is open | The soak test sends no raw unfreeze before `STATUS.RAW_FROZEN` is set or while another waits, no raw trigger while an unfreeze waits, in the crossing with which an unfreeze takes effect or near an edge of the frozen status, no accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write, and no software trigger while the timer is unlocked (test plan, section Soak test). In two of these the design and the model were seen to differ: an accept with a raw freeze on accept in the crossing with which a raw unfreeze takes effect does not freeze the design, and a software trigger while the timer is unlocked after `rst_n` stops the raw history after the second crossing instead of the first. |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
