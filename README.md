@@ -187,7 +187,7 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect gets no PREADY within the 16 cycles that the specification allows, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. Most such reads wait until the testbench gives up after 1,000 cycles, and the bus stays stuck until `presetn`. The soak test (`soak`) meets it in each of its three fixed seeds of both builds, and these runs are listed as known failures. In the small build the unfreezes take effect at cycles 1,377, 1,685 and 2,400 of seeds 1, 2 and 3, and `a_raw_ack_bound` fails 11 to 13 cycles later. In the large build seed 1 meets the late spy read below first. Five cover points that only the soak test reaches are therefore missed by `make coverage` in the small build and listed as known failures. The large build's coverage was not run. The fault is not fixed, so the block is not ready for release. |
+| Raw-history read hangs when a raw unfreeze takes effect | A raw-history read whose transfer is in progress when a raw unfreeze takes effect gets no PREADY within the 16 cycles that the specification allows, and the bound checkers `a_raw_ack_bound` and `a_apb_ready_in_time` fail. Most such reads wait until the testbench gives up after 1,000 cycles, and the bus stays stuck until `presetn`. The soak test (`soak`) meets it in each of its three fixed seeds of both builds, and these runs are listed as known failures. In the small build the unfreezes take effect at cycles 1,377, 1,685 and 2,400 of seeds 1, 2 and 3, and `a_raw_ack_bound` fails 11 to 13 cycles later. In the large build seeds 1 and 3 meet the late spy read below first. Five cover points that only the soak test reaches are therefore missed by `make coverage` in the small build and listed as known failures. The large build's coverage was not run. The fault is not fixed, so the block is not ready for release. |
 | Spy-history read at a spy freeze or unfreeze is late | A spy-history read whose transfer is in progress when a spy freeze or unfreeze takes effect completes 23 to 704 cycles after its first access cycle, where the specification allows 16. `a_spy_req_frozen`, `a_spy_ack_bound` and `a_apb_ready_in_time` fail. The soak test meets it in every seed of the small build run with `+soak_no_unfreeze_reads` (seeds 1 to 12), and in the large build in fixed seeds 1 to 3. `+soak_no_spy_edge_reads` leaves out these reads. |
 | Faults found again by the soak test | On the current RTL, small build, seeds 1 to 12 with `+soak_no_unfreeze_reads +soak_no_spy_edge_reads`: an event whose header slot is taken in the cycle after an accepted resync is still sent, although a resync drops every event whose header slot has not been sent. Nine of the twelve seeds meet it 15 times, each with the resync in phase 8, four cycles before the frame (seed 2 at cycle 23,576, for example). With `presetn` low from T(n) + 4, the frame of crossing n carries `BANK` 0 where the model expects the bank held before the reset (seeds 1, 11 and 12, all with one-cycle pulses, and seed 8 with `+soak_no_unfreeze_reads` alone), and the specification does not give the cycle in which `presetn` takes the bank. The soak test runs no playback, so the one-cycle `rst_n` fault of playback (`a_armed_falls`, `a_running_falls` and `a_played_per_xing`) was not checked again. No other frame header differed from the model. |
 | Crossing with all its beats taken as cut by a re-lock | A re-locking strobe at exactly T(n) + BEATS, when crossing n has all its beats, is handled by the design as if it cut crossing n, where the specification (section Crossings cut by a re-lock) counts a crossing as cut only when the strobe comes before T(n) + BEATS. `RAW_POS` then names the re-locking crossing at the ring position of crossing n (small seed 8 at cycle 59,467, 0x00050004 read where the model expects 0x00040004, and large seed 5 at cycle 71,277, re-lock at 71,271 = T(n) + 8), and a raw freeze whose crossing a + 1 is n does not stop after it (`a_no_raw_write_frozen`, small seeds 1, 3 and 8, large seeds 3, 4 and 6). Large seeds 3 and 6 also read `RAW_POS` one crossing ahead of the model. These runs used `+soak_no_unfreeze_reads`, and the seed 8 and large runs also `+soak_no_spy_edge_reads`. |
