@@ -303,6 +303,7 @@ package btp_raw_model_pkg;
     logic            [   SPY_W-1:0] spy_odd     [NUM_CHANNELS];
     logic            [ENERGY_W-1:0] spy_energy  [NUM_CHANNELS];
     bit                             spy_care    [NUM_CHANNELS];
+    bit                             spy_fir_open[NUM_CHANNELS];
     bit                             spy_enabled [NUM_CHANNELS];
     bit                             spy_done;
     bit                             spy_cut;
@@ -348,6 +349,7 @@ package btp_raw_model_pkg;
     longint unsigned last_frame;
     longint unsigned resync_cycle;
     bit              resynced;
+    bit              overflow_open;
     int unsigned     clear_epoch;
 
     function int unsigned data_slots();
@@ -448,6 +450,8 @@ package btp_raw_model_pkg;
     bit                           apb_open;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
+    bit                           core_reset_seen;
+    longint unsigned              core_reset_last;
     btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
@@ -471,6 +475,8 @@ package btp_raw_model_pkg;
       seq = -1;
       apb_open = 0;
       preset_seen = 0;
+      core_reset_seen = 0;
+      core_reset_last = 0;
       cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
@@ -532,12 +538,18 @@ package btp_raw_model_pkg;
       overflow_high  = 0;
       overflow_at.delete();
       clear_epoch++;
-      if (st_raw_frozen.latest() != 0) st_raw_frozen.set(cycle + 1, 0);
-      if (st_spy_frozen.latest() != 0) st_spy_frozen.set(cycle + 1, 0);
+      clear_status(st_raw_frozen, cycle);
+      clear_status(st_spy_frozen, cycle);
       overflow_clear_cycle = cycle + 1;
-      if (st_event_num.latest() != 0) st_event_num.set(cycle + 1, 0);
-      if (st_raw_pos.latest() != 0) st_raw_pos.set(cycle + 1, 0);
-      if (st_spy_pos.latest() != 0) st_spy_pos.set(cycle + 1, 0);
+      clear_status(st_event_num, cycle);
+      clear_status(st_raw_pos, cycle);
+      clear_status(st_spy_pos, cycle);
+    endfunction
+
+    // A change scheduled after the reset, such as the end of a spy unfreeze,
+    // is dropped with it
+    local function void clear_status(btp_raw_timeline line, longint unsigned cycle);
+      if (line.latest() != 0 || line.from[$] > cycle + 1) line.set(cycle + 1, 0);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -546,6 +558,8 @@ package btp_raw_model_pkg;
     function void step(longint unsigned cycle, btp_port_sample_t in, btp_raw_facts_t facts);
       now = cycle;
       if (!in.rst_n) begin
+        core_reset_seen = 1;
+        core_reset_last = cycle;
         core_reset(cycle);
         observe_apb(cycle, in);
         return;
@@ -732,7 +746,7 @@ package btp_raw_model_pkg;
     function void record_spy(longint unsigned t0, longint fir[NUM_CHANNELS][HALVES],
                              bit enabled[NUM_CHANNELS], int unsigned scale[NUM_CHANNELS],
                              logic [ENERGY_W-1:0] energy[NUM_CHANNELS],
-                             bit energy_care[NUM_CHANNELS]);
+                             bit energy_care[NUM_CHANNELS], bit fir_open[NUM_CHANNELS]);
       btp_raw_xing x;
       if (!by_t0.exists(t0)) return;
       x = by_t0[t0];
@@ -744,11 +758,13 @@ package btp_raw_model_pkg;
           x.spy_odd[c] = saturate_spy(fir[c][1] >>> scale[c]);
           x.spy_energy[c] = energy[c];
           x.spy_care[c] = energy_care[c];
+          x.spy_fir_open[c] = fir_open[c];
         end else begin
           x.spy_even[c] = '0;
           x.spy_odd[c] = '0;
           x.spy_energy[c] = '0;
           x.spy_care[c] = 1;
+          x.spy_fir_open[c] = 0;
         end
       end
       x.spy_done = 1;
@@ -931,6 +947,7 @@ package btp_raw_model_pkg;
       e.header_seen = 0;
       e.last_seen = 0;
       e.resynced = 0;
+      e.overflow_open = 0;
       e.clear_epoch = clear_epoch;
       events.push_back(e);
       events_accepted++;
@@ -985,7 +1002,8 @@ package btp_raw_model_pkg;
           idle_from = previous.last_frame + FRAME_BEATS;
       end
       if (cycle < idle_from + STALE_MARGIN) return;
-      set_dropped(e);
+      if (e.resynced) set_overflow_open(e);
+      else set_dropped(e);
       stream_index++;
     endfunction
 
@@ -1069,6 +1087,16 @@ package btp_raw_model_pkg;
       end
     endfunction
 
+    // An undecided accept that a resync met and whose header never came was
+    // dropped either on a full derandomizer or by the resync, so the overflow
+    // counter and flag may or may not count it.
+    local function void set_overflow_open(btp_raw_event e);
+      if (e.state == EV_MAYBE) events_maybe--;
+      else if (e.clear_epoch == clear_epoch) overflow_high++;
+      e.state = EV_RESYNC_DROP;
+      e.overflow_open = 1;
+    endfunction
+
     local function void set_kept(btp_raw_event e);
       if (e.state == EV_MAYBE) begin
         events_maybe--;
@@ -1130,7 +1158,10 @@ package btp_raw_model_pkg;
         btp_raw_event e;
         e = events[i];
         case (e.state)
-          EV_MAYBE, EV_PENDING: set_dropped(e);
+          EV_MAYBE, EV_PENDING: begin
+            if (e.resynced) set_overflow_open(e);
+            else set_dropped(e);
+          end
           EV_RESYNC_MAYBE: e.state = EV_RESYNC_DROP;
           EV_KEEP: begin
             message = {
@@ -1421,6 +1452,13 @@ package btp_raw_model_pkg;
           if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
           else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
           else expected_error = EXPECT_1;
+
+          // The specification gives no outcome for a history read that rst_n
+          // meets after its first access cycle, so either is taken.
+          if (core_reset_seen && core_reset_last >= first && expected_error != EXPECT_1) begin
+            expected_error = EXPECT_ANY;
+            care = '0;
+          end
         end
       endcase
 
@@ -1457,13 +1495,22 @@ package btp_raw_model_pkg;
       for (int i = events.size() - 1; i >= 0; i--) begin
         btp_raw_event e;
         e = events[i];
-        if (e.accept_cycle + 1 < overflow_clear_cycle) break;
+        if (e.accept_cycle + 1 + RAW_SLACK < overflow_clear_cycle) break;
         if (e.accept_cycle > cycle) continue;
+
+        // The specification gives no cycle in which a drop sets the flag, so a
+        // clear in the cycles just after a drop may come before or after it
+        if (e.accept_cycle + 1 < overflow_clear_cycle) begin
+          if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING} || e.overflow_open)
+            expected = EXPECT_ANY;
+          continue;
+        end
         if (e.state == EV_DROP && e.accept_cycle + 1 + RAW_SLACK <= cycle) begin
           expected = EXPECT_1;
           break;
         end
-        if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING}) expected = EXPECT_ANY;
+        if (e.state inside {EV_DROP, EV_MAYBE, EV_PENDING} || e.overflow_open)
+          expected = EXPECT_ANY;
       end
       if (overflow_clear_cycle + RAW_SLACK > cycle && overflow_clear_cycle > 1 + RAW_SLACK &&
           expected == EXPECT_0)
@@ -1538,10 +1585,13 @@ package btp_raw_model_pkg;
       expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
       if (frozen == 0) return;
       x = spy_ring[p];
+      if (trace)
+        $display("RAW TRACE: spy read of position %0d channel %0d: %s", p, c,
+                 (x == null) ? "empty" : $sformatf("crossing %0d seq %0d", x.number, x.seq));
       if (x != null && x.seq >= seq_base) begin
         if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
         else expected = {24'd0, x.spy_energy[c]};
-        if (!x.spy_care[c]) care = '0;
+        if (!x.spy_care[c] || (h == 0 && x.spy_fir_open[c])) care = '0;
       end
       if (care == '1) spy_reads_checked++;
     endfunction
