@@ -561,6 +561,26 @@ module btp_cover
     end
   end
 
+  // Resync against the frames that take header slots. The age counts the
+  // cycles since a resync that found an event waiting for its header slot.
+  int unsigned resync_wait_age_q;
+  logic        resync_waiting;
+
+  assign resync_waiting = resync_ok && events_q > (in_flight_q ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) resync_wait_age_q <= 0;
+    else if (resync_waiting) resync_wait_age_q <= 1;
+    else resync_wait_age_q <= next_age(resync_wait_age_q);
+  end
+
+  cov_resync_before_frame :
+  cover property (@(posedge clk) rst_n && frame_start && resync_wait_age_q != 0 &&
+                  resync_wait_age_q <= FRAMER_LEAD + 1);
+
+  cov_resync_in_transmission :
+  cover property (@(posedge clk) resync_ok && in_flight_q && events_q > 1);
+
   cov_mode_change_in_flight :
   cover property (@(posedge clk) mode_write && in_flight_q);
 

@@ -52,6 +52,16 @@ task automatic apb_at(longint unsigned first_access, bit write, logic [19:0] add
   apb.transfer(write, addr, wdata, rdata, error);
 endtask
 
+// Timing commands driven in exactly cycle `at`, as {resync, test_pulse, l1a, bcr}.
+// Returns at the falling edge of that cycle.
+task automatic command_at(longint unsigned at, bit [3:0] cmds);
+  if (cycle + 1 > at)
+    tb_error($sformatf("commands for cycle %0d queued too late, at cycle %0d", at, cycle));
+  wait_until_cycle(at - 1);
+  cmd.request = cmd.request | cmds;
+  wait_cycles(1);
+endtask
+
 task automatic play_command_at(longint unsigned access, logic [31:0] bits);
   logic [31:0] unused;
   bit error;
