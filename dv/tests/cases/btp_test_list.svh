@@ -237,6 +237,8 @@ endtask
 `include "btp_test_reset_state.svh"
 `include "btp_test_raw_map.svh"
 `include "btp_test_raw_freeze_edges.svh"
+`include "btp_test_resync_header.svh"
+`include "btp_test_playback_rst_pulse.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -284,7 +286,9 @@ string test_names[$] = '{
     "tmr_write",
     "reset_state",
     "raw_map",
-    "raw_freeze_edges"
+    "raw_freeze_edges",
+    "resync_header",
+    "playback_rst_pulse"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -338,6 +342,8 @@ task automatic run_test(string name);
     "reset_state": fork test_reset_state(); join
     "raw_map":     fork test_raw_map(); join
     "raw_freeze_edges": fork test_raw_freeze_edges(); join
+    "resync_header": fork test_resync_header(); join
+    "playback_rst_pulse": fork test_playback_rst_pulse(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
