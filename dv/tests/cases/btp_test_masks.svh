@@ -5,6 +5,9 @@
 task automatic test_masks();
   bit [NUM_CHANNELS-1:0] masked;
   int unsigned height[NUM_CHANNELS];
+  int unsigned warm_checked[2];
+
+  warm_checked = '{0, 0};
 
   for (int c = 0; c < NUM_CHANNELS; c++) begin
     int taps[TAPS];
@@ -21,7 +24,7 @@ task automatic test_masks();
 
   for (int round = 0; round < 12; round++) begin
     bit [NUM_CHANNELS-1:0] unmasked_now;
-    longint unsigned access;
+    longint unsigned access[2];
 
     // New mask in the middle of a crossing
     unmasked_now = '0;
@@ -33,8 +36,12 @@ task automatic test_masks();
     end
     wait_phase($urandom_range(PHASES - 1));
     apb.write_ok(REG_MASK0, 32'(masked));
-    access = apb.last_access_cycle;
-    if (NUM_CHANNELS > 32) apb.write_ok(REG_MASK1, 32'(masked >> 32));
+    access[0] = apb.last_access_cycle;
+    access[1] = access[0];
+    if (NUM_CHANNELS > 32) begin
+      apb.write_ok(REG_MASK1, 32'(masked >> 32));
+      access[1] = apb.last_access_cycle;
+    end
     if (round % 3 == 0) begin
       int unsigned c;
       c = $urandom_range(NUM_CHANNELS - 1);
@@ -49,18 +56,27 @@ task automatic test_masks();
       wait_crossings(4);
     end
 
-    // Warm-up: the first crossings after an unmask carry energy 0
+    // Warm-up: the first crossings after an unmask carry energy 0, on every
+    // channel, each from the access cycle of its own mask register
     foreach (mon.frames[i]) begin
       longint unsigned t0;
       if (mon.frames[i].lane != 0) continue;
       if (!model.crossing_time(mon.frames[i].header[31:20], t0)) continue;
-      if (t0 <= access + PHASES || t0 >= access + (WARMUP_XINGS - 1) * PHASES) continue;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        if (unmasked_now[c] && c < 32)
-          expect_true(mon.frames[i].energy[c] == 0, $sformatf(
-                      "channel %0d energy %0d in warm-up", c, mon.frames[i].energy[c]));
+        longint unsigned written;
+        written = access[c/32];
+        if (!unmasked_now[c] || t0 <= written + PHASES ||
+            t0 >= written + (WARMUP_XINGS - 1) * PHASES)
+          continue;
+        warm_checked[c/32]++;
+        expect_true(mon.frames[i].energy[c] == 0, $sformatf(
+                    "channel %0d energy %0d in warm-up", c, mon.frames[i].energy[c]));
       end
     end
     compare_kept_energies();
   end
+  $display("STATS masks: warm-up energies checked, channels below 32 %0d, from 32 %0d",
+           warm_checked[0], warm_checked[1]);
+  expect_true(warm_checked[0] != 0 && (NUM_CHANNELS <= 32 || warm_checked[1] != 0), $sformatf(
+              "warm-up checked on %0d and %0d energies", warm_checked[0], warm_checked[1]));
 endtask

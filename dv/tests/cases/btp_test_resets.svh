@@ -16,16 +16,32 @@ task automatic test_resets();
   start_and_warm_up();
   foreach (height[c]) height[c] = channels[c] ? 1200 : 0;
 
-  // Core reset at several phases, APB access right after it ends
+  // Core reset at several phases, with the error flags and counters set
+  // before it, and an APB access right after it ends
   for (int round = 0; round < 3; round++) begin
     queue_pulse_train(height, round, 4);
-    wait_crossings(2);
+    adc.extra_valid_next(PHASES - 1);
+    cmd.send(CMD_L1A, 3);
+    cmd.send(CMD_BCR, 0);
+    wait_crossings(1);
+    apb.read_ok(REG_STATUS, data);
+    expect_true(data[10:8] == 3'b111, $sformatf("STATUS %h before the core reset", data));
+    for (int i = 0; i < 3; i++) begin
+      apb.read_ok(REG_MISALIGN_COUNT + 20'(4 * i), data);
+      expect_true(data != 0, $sformatf("counter %h is 0 before the core reset", REG_MISALIGN_COUNT
+                                       + 20'(4 * i)));
+    end
     wait_phase(3 * round + 2);
     core_reset(5 + 7 * round);
     apb.read(REG_ID, data, error);
     expect_true(!error && data == 32'h4254_5047, "ID read right after the core reset");
     apb.read_ok(REG_STATUS, data);
-    expect_true(data[10:8] == 3'b000, "status flags survived the core reset");
+    expect_true(data[10:8] == 3'b000, $sformatf("status flags survived the core reset: %h", data));
+    for (int i = 0; i < 3; i++) begin
+      apb.read_ok(REG_MISALIGN_COUNT + 20'(4 * i), data);
+      expect_true(data == 0, $sformatf("counter %h reads %0d after the core reset",
+                                       REG_MISALIGN_COUNT + 20'(4 * i), data));
+    end
     apb.read_ok(REG_MASK0, data);
     expect_true(data[3] == 0, "configuration lost in the core reset");
     wait_crossings(WARMUP_XINGS + 4);
