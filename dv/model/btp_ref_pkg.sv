@@ -39,7 +39,12 @@ package btp_ref_pkg;
   localparam int unsigned START_HISTORY = 64;
 
   // Cycles after T(n) at which the steps of crossing n are evaluated
-  localparam int unsigned X_BANK = 3;
+  // The bank of a crossing is active from T(n) + 5. The model settles it one
+  // cycle earlier, for the jobs evaluated at X_JOBS, once the APB reset and
+  // the swap requests of that cycle are known.
+  localparam int unsigned X_BANK = 4;
+  localparam int unsigned X_BANK_ACTIVE = 5;
+  localparam int unsigned SWAP_LEAD = 3;
   localparam int unsigned X_JOBS = 4;
   localparam int unsigned X_SCALE = 10;
   localparam int unsigned X_LUT = 14;
@@ -367,7 +372,6 @@ package btp_ref_pkg;
     int unsigned number;
     int unsigned pointer;
     bit bank;
-    bit bank_care;
     bit enabled[NUM_CHANNELS];
     longint window[NUM_CHANNELS][WINDOW];
     bit window_sat[NUM_CHANNELS][WINDOW];
@@ -391,7 +395,6 @@ package btp_ref_pkg;
       number = num;
       pointer = ptr;
       bank = 0;
-      bank_care = 1;
       warm_flag = 0;
       sat_flag = 0;
       sat_unsure = 0;
@@ -454,6 +457,7 @@ package btp_ref_pkg;
     int unsigned bcr_offset;
     bit bank;
     bit swap_pending;
+    longint unsigned swap_access;
     longint unsigned last_preset_low;
 
     // Memories
@@ -487,7 +491,7 @@ package btp_ref_pkg;
     // Status and counters
     btp_ref_tracked st_locked;
     btp_ref_tracked st_resync;
-    btp_ref_tracked st_bank;
+    btp_raw_timeline st_bank;
     btp_ref_tracked st_swap;
     btp_ref_tracked st_xing;
     btp_ref_sticky fl_misaligned;
@@ -563,6 +567,7 @@ package btp_ref_pkg;
       st_locked = new(0);
       st_resync = new(0);
       st_bank = new(0);
+      swap_access = 0;
       st_swap = new(0);
       st_xing = new(0);
       fl_misaligned = new();
@@ -651,7 +656,7 @@ package btp_ref_pkg;
       play_loop = 0;
       bank = 0;
       swap_pending = 0;
-      st_bank.set(cycle, 0);
+      st_bank.set(cycle + 1, 0);
       st_swap.set(cycle, 0);
     endfunction
 
@@ -1190,17 +1195,17 @@ package btp_ref_pkg;
       if (age == X_FRAME - 1 && !x.frame_dropped) build_frame(x);
     endfunction
 
+    // A swap requested at or before T(n) + 3 applies to crossing n. An APB
+    // reset up to T(n) + 4 has already made bank 0 active and dropped the
+    // request.
     local function void take_bank(longint unsigned cycle, btp_ref_xing x);
-      if (swap_pending) begin
+      if (swap_pending && swap_access <= x.t0 + SWAP_LEAD) begin
         bank = !bank;
         swap_pending = 0;
-        st_bank.set(cycle, bank);
+        st_bank.set(x.t0 + X_BANK_ACTIVE, bank);
         st_swap.set(cycle, 0);
       end
       x.bank = bank;
-      // An APB reset right at the capture point leaves the header bank open.
-      if (seen_apb_reset && cycle >= last_preset_low && cycle - last_preset_low <= 2)
-        x.bank_care = 0;
     endfunction
 
     local function void take_beat(btp_ref_xing x, int unsigned beat, btp_port_sample_t in);
@@ -1404,7 +1409,6 @@ package btp_ref_pkg;
             header[17:16] = 2'(l);
             header[H_PLAYBACK] = x.played;
             header[9] = x.bank;
-            header_care[9] = x.bank_care;
             header[8] = x.warm_flag;
             header[7] = x.sat_flag;
             if (x.sat_unsure && !x.sat_flag) header_care[7] = 0;
@@ -1637,9 +1641,8 @@ package btp_ref_pkg;
           st_resync.candidates(cycle, tracked);
           expected[ST_RESYNC] = tracked[0][0];
           if (tracked.size() > 1) care[ST_RESYNC] = 0;
-          st_bank.candidates(cycle, tracked);
-          expected[ST_BANK] = tracked[0][0];
-          if (tracked.size() > 1) care[ST_BANK] = 0;
+          if (st_bank.steady(cycle, cycle, value)) expected[ST_BANK] = 1'(value);
+          else care[ST_BANK] = 0;
           st_swap.candidates(cycle, tracked);
           expected[ST_SWAP] = tracked[0][0];
           if (tracked.size() > 1) care[ST_SWAP] = 0;
@@ -1826,6 +1829,7 @@ package btp_ref_pkg;
         REG_BANK_SWAP: begin
           if (w[0] && !swap_pending) begin
             swap_pending = 1;
+            swap_access  = cycle;
             st_swap.set(cycle, 1);
           end
         end
