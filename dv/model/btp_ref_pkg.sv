@@ -23,6 +23,9 @@ package btp_ref_pkg;
   // its old value after the event that changes it
   localparam int unsigned STATUS_SLACK = 3;
 
+  // XING_NUM and STATUS.LOCKED change in cycle T(n) + 2
+  localparam int unsigned STATUS_LEAD = 2;
+
   // Cycles after the upset in which a scrub must have counted it
   localparam int unsigned SCRUB_SLACK = SCRUB_PERIOD + 8;
 
@@ -489,11 +492,11 @@ package btp_ref_pkg;
     longint unsigned relock_state_at;
 
     // Status and counters
-    btp_ref_tracked st_locked;
+    btp_raw_timeline st_locked;
     btp_ref_tracked st_resync;
     btp_raw_timeline st_bank;
     btp_ref_tracked st_swap;
-    btp_ref_tracked st_xing;
+    btp_raw_timeline st_xing;
     btp_ref_sticky fl_misaligned;
     btp_ref_sticky fl_input_error;
     btp_ref_sticky fl_cmd_error;
@@ -664,9 +667,9 @@ package btp_ref_pkg;
       locked = 0;
       resync_pending = 0;
       xing_num = 0;
-      st_locked.set(cycle, 0);
+      st_locked.set(cycle + 1, 0);
       st_resync.set(cycle, 0);
-      st_xing.set(cycle, 0);
+      st_xing.set(cycle + 1, 0);
       fl_misaligned.add(cycle + 1, 0);
       fl_input_error.add(cycle + 1, 0);
       fl_cmd_error.add(cycle + 1, 0);
@@ -1043,7 +1046,7 @@ package btp_ref_pkg;
           lock_now = 1;
           phase = 0;
           start = 1;
-          st_locked.set(cycle, 1);
+          st_locked.set(cycle + STATUS_LEAD, 1);
         end
       end else begin
         phase = old_phase;
@@ -1130,7 +1133,7 @@ package btp_ref_pkg;
         xing_num = number;
         raw_facts.start = 1;
         raw_facts.number = number;
-        st_xing.set(cycle, number);
+        st_xing.set(cycle + STATUS_LEAD, number);
         xing_count++;
         x = new(cycle, number, xing_count % DELAY_XINGS);
         play_crossing(cycle, x);
@@ -1629,15 +1632,13 @@ package btp_ref_pkg;
         end
         REG_XING_NUM: begin
           expected_error = in.apb_write;
-          st_xing.candidates(cycle, tracked);
-          if (tracked.size() > 1) care[XING_W-1:0] = '0;
-          expected = tracked[0];
+          if (st_xing.steady(cycle, cycle, value)) expected = 32'(value);
+          else care = '0;
         end
         REG_STATUS: begin
           logic flag;
-          st_locked.candidates(cycle, tracked);
-          expected[ST_LOCKED] = tracked[0][0];
-          if (tracked.size() > 1) care[ST_LOCKED] = 0;
+          if (st_locked.steady(cycle, cycle, value)) expected[ST_LOCKED] = 1'(value);
+          else care[ST_LOCKED] = 0;
           st_resync.candidates(cycle, tracked);
           expected[ST_RESYNC] = tracked[0][0];
           if (tracked.size() > 1) care[ST_RESYNC] = 0;
