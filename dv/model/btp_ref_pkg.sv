@@ -436,6 +436,7 @@ package btp_ref_pkg;
     longint unsigned done;
     logic [7:0]      old_value;
     bit              old_known;
+    bit              cut;
   } lut_write_t;
 
   // ---------------------------------------------------------------------------
@@ -850,7 +851,7 @@ package btp_ref_pkg;
           test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
         end
         REG_LUT:
-        lut_store(d, apb_open_wdata, first, cuts.left_end[btp_raw_model_pkg::MEM_LUT], started);
+        lut_store(d, apb_open_wdata, first, cuts.left_end[btp_raw_model_pkg::MEM_LUT], started, 1);
         default: ;
       endcase
     endfunction
@@ -1353,20 +1354,21 @@ package btp_ref_pkg;
         x.energy[c] = lut[c][a];
         x.energy_care[c] = lut_known[c][a];
 
-        // A write that meets the chain read in this crossing gives either value
+        // The read is evaluated at T(n) + 14 + s, so a write whose pready is
+        // in this cycle came too late and the energy takes the old value. A
+        // write cut by presetn may land until the end of its access.
         if (lut_writes.exists(key)) begin
           foreach (lut_writes[key][i]) begin
-            if (lut_writes[key][i].done + 4 >= cycle &&
-                (!lut_writes[key][i].old_known || lut_writes[key][i].old_value !== lut[c][a]))
+            lut_write_t record;
+            record = lut_writes[key][i];
+            if (!record.cut && record.done == cycle) begin
+              x.energy[c] = record.old_value;
+              x.energy_care[c] = record.old_known;
+            end else if (record.cut && record.done >= cycle &&
+                         (!record.old_known || record.old_value !== lut[c][a])) begin
               x.energy_care[c] = 0;
+            end
           end
-        end
-        if (apb_open && apb_open_write) begin
-          reg_decode_t d;
-          d = decode_address(apb_open_addr);
-          if (d.kind == REG_LUT && d.index == c && d.tap == a / LUT_WORD_ENTRIES &&
-              apb_open_wdata[8*(a%LUT_WORD_ENTRIES)+:8] !== lut[c][a])
-            x.energy_care[c] = 0;
         end
       end
     endfunction
@@ -1870,7 +1872,7 @@ package btp_ref_pkg;
           if (!error_known && old_value !== w) test_known[d.index][d.bank][d.tap] = 0;
           else if (error_known) test_known[d.index][d.bank][d.tap] = 1;
         end
-        REG_LUT: lut_store(d, w, first, cycle, error_known);
+        REG_LUT: lut_store(d, w, first, cycle, error_known, 0);
         default: ;
       endcase
     endfunction
@@ -1879,7 +1881,7 @@ package btp_ref_pkg;
     // chain reads that meet it. When `certain` is clear each entry holds its
     // old or its new value.
     local function void lut_store(reg_decode_t d, logic [31:0] w, longint unsigned first,
-                                  longint unsigned done, bit certain);
+                                  longint unsigned done, bit certain, bit cut);
       for (int i = 0; i < LUT_WORD_ENTRIES; i++) begin
         int unsigned entry;
         lut_write_t  record;
@@ -1888,6 +1890,7 @@ package btp_ref_pkg;
         record.done = done;
         record.old_value = lut[d.index][entry];
         record.old_known = lut_known[d.index][entry];
+        record.cut = cut;
         lut_writes[d.index*LUT_DEPTH+entry].push_back(record);
         lut[d.index][entry] = w[8*i+:8];
         lut_known[d.index][entry] = certain || (record.old_known && record.old_value === w[8*i+:8]);
