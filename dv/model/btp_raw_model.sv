@@ -20,6 +20,14 @@ package btp_raw_model_pkg;
   localparam int unsigned SPY_RESUME_DONE = 15;
   localparam int unsigned UNFREEZE_DONE = 2;
 
+  // Cycles of a history read that meets a freeze or an unfreeze: the span in
+  // which a raw read takes its word, from T(m), and pready after the take
+  localparam int unsigned RAW_TAKE_FIRST = 2;
+  localparam int unsigned RAW_TAKE_LAST = BEATS + 1;
+  localparam int unsigned RAW_TAKE_READY = 3;
+  localparam int unsigned SPY_TAKE = 2;
+  localparam int unsigned SPY_TAKE_READY = 3;
+
   // A re-locking strobe 1 to 4 cycles after T(n) keeps crossing n from its
   // FIR schedule, and one 5 to 14 cycles after T(n) cuts the schedule. The
   // spy row of a cut crossing is cleared with timing.relock.
@@ -448,6 +456,19 @@ package btp_raw_model_pkg;
     bit                           apb_open;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
+
+    // History read in flight. Its status in the first access cycle, and for
+    // a frozen history in the cycle its word is taken, decides the outcome.
+    bit                           hread_open;
+    logic            [      19:0] hread_addr;
+    longint unsigned              hread_first;
+    bit                           hread_exact;
+    bit                           hread_decided;
+    longint unsigned              hread_ready;
+    expect_e                      hread_error;
+    logic            [      31:0] hread_data;
+    logic            [      31:0] hread_care;
+    longint unsigned              hread_exact_reads;
     btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
@@ -471,6 +492,8 @@ package btp_raw_model_pkg;
       seq = -1;
       apb_open = 0;
       preset_seen = 0;
+      hread_open = 0;
+      hread_exact_reads = 0;
       cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
@@ -547,6 +570,7 @@ package btp_raw_model_pkg;
       now = cycle;
       if (!in.rst_n) begin
         core_reset(cycle);
+        hread_exact = 0;
         observe_apb(cycle, in);
         return;
       end
@@ -564,8 +588,18 @@ package btp_raw_model_pkg;
     endfunction
 
     local function void observe_apb(longint unsigned cycle, btp_port_sample_t in);
+      hread_step(cycle);
       if (in.apb_setup) apb_open = 1;
       if (in.apb_setup) apb_setup_cycle = cycle;
+      if (in.apb_setup && !in.apb_write && in.presetn && in.apb_addr >= A_RAW_MEM &&
+          in.apb_addr < A_SPY_END) begin
+        hread_open = 1;
+        hread_addr = in.apb_addr;
+        hread_first = cycle + 1;
+        hread_decided = 0;
+        hread_exact = in.rst_n && !cuts.behind(cycle + 1, in.apb_addr);
+      end
+      if (!in.presetn) hread_open = 0;
       if (in.apb_done && in.presetn && preset_seen) observe_transfer(cycle, in);
       if (in.apb_done) apb_open = 0;
       if (!in.presetn) begin
@@ -853,7 +887,6 @@ package btp_raw_model_pkg;
       clear.hi = NEVER;
       clears.push_back(clear);
       while (clears.size() > 16) void'(clears.pop_front());
-      foreach (ring_map[p, k]) if (ring_seq[p][k] < raw_unfreeze_boundary) ring_care[p][k] = 0;
 
       if (current != null && current.t0 == access) resume_raw(current);
     endfunction
@@ -1418,8 +1451,29 @@ package btp_raw_model_pkg;
           if (in.apb_write) return;
           if (cycle > cuts.deadline(first, addr))
             report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
-          if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
-          else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
+          if (addr < A_SPY_END && hread_open && hread_addr == addr && hread_first == first &&
+              hread_exact && hread_decided) begin
+            hread_open = 0;
+            hread_exact_reads++;
+            if (cycle != hread_ready)
+              report($sformatf(
+                     "history read at %h: pready in cycle %0d, expected %0d",
+                     addr,
+                     cycle,
+                     hread_ready
+                     ));
+            expected = hread_data;
+            care = hread_care;
+            expected_error = hread_error;
+            if (hread_error == EXPECT_0 && addr < A_SPY_MEM) hist_reads_checked++;
+            if (hread_error == EXPECT_0 && addr >= A_SPY_MEM && care == '1) spy_reads_checked++;
+          end else if (addr < A_SPY_MEM) begin
+            hread_open = 0;
+            hist_read(first, cycle, addr, expected, care, expected_error);
+          end else if (addr < A_SPY_END) begin
+            hread_open = 0;
+            spy_read(first, cycle, addr, expected, care, expected_error);
+          end
           else expected_error = EXPECT_1;
         end
       endcase
@@ -1476,6 +1530,103 @@ package btp_raw_model_pkg;
                                          int unsigned slack, string name);
       if (!line.allows(cycle - slack, cycle, longint'(seen)))
         report($sformatf("STATUS.%s read %b, expected %0d", name, seen, line.latest()));
+    endfunction
+
+    // A raw read takes its word in the first cycle after its first access
+    // cycle that lies in T(m) + 2 to T(m) + BEATS + 1 of a crossing m. A
+    // crossing that starts earlier ends that span.
+    local function bit raw_take_cycle(longint unsigned cycle);
+      if (current == null) return 0;
+      return cycle >= current.t0 + RAW_TAKE_FIRST && cycle <= current.t0 + RAW_TAKE_LAST;
+    endfunction
+
+    local function void hread_step(longint unsigned cycle);
+      btp_raw_timeline line;
+      longint status;
+      bit spy;
+      if (!hread_open || hread_decided || cycle < hread_first) return;
+      spy = hread_addr >= A_SPY_MEM;
+      line = spy ? st_spy_frozen : st_raw_frozen;
+      if (cycle == hread_first) begin
+        if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
+          hread_exact = 0;
+          hread_decided = 1;
+        end else if (status == 0) begin
+          hread_error = EXPECT_1;
+          hread_ready = cycle + 1;
+          hread_data = '0;
+          hread_care = '0;
+          hread_decided = 1;
+        end
+        return;
+      end
+      if (cycle > hread_first + HIST_ACCESS_MAX) begin
+        hread_exact = 0;
+        hread_decided = 1;
+        return;
+      end
+      if (spy ? (cycle != hread_first + SPY_TAKE) : !raw_take_cycle(cycle)) return;
+      hread_decided = 1;
+      hread_ready = cycle + (spy ? SPY_TAKE_READY : RAW_TAKE_READY);
+      if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
+        hread_exact = 0;
+        return;
+      end
+      hread_data = '0;
+      hread_care = '0;
+      if (status == 0) begin
+        hread_error = EXPECT_1;
+        return;
+      end
+      if (spy) spy_word(hread_addr, hread_data, hread_care, hread_error);
+      else raw_word(hread_addr, hread_data, hread_care, hread_error);
+    endfunction
+
+    local function void raw_word(logic [19:0] addr, output logic [31:0] expected,
+                                 output logic [31:0] care, output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned k;
+      int unsigned w;
+      offset = addr - A_RAW_MEM;
+      p = offset / (8 * 'h40);
+      k = (offset / 'h40) % 8;
+      w = (offset % 'h40) / 4;
+      expected = '0;
+      care = '1;
+      expected_error = EXPECT_0;
+      if (k >= BEATS || w >= RAW_WORDS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      expected = ring_map[p][k] ? ring_word[p][k][32*w+:32] : '0;
+      if (!ring_care[p][k]) care = '0;
+    endfunction
+
+    local function void spy_word(logic [19:0] addr, output logic [31:0] expected,
+                                 output logic [31:0] care, output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned c;
+      int unsigned h;
+      btp_raw_xing x;
+      offset = addr - A_SPY_MEM;
+      p = offset / (8 * 64);
+      c = (offset / 8) % 64;
+      h = (offset % 8) / 4;
+      expected = '0;
+      care = '1;
+      expected_error = EXPECT_0;
+      if (c >= NUM_CHANNELS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      x = spy_ring[p];
+      if (x != null && x.seq >= seq_base) begin
+        if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
+        else expected = {24'd0, x.spy_energy[c]};
+        if (!x.spy_care[c]) care = '0;
+      end
     endfunction
 
     // Raw history window: word w of beat k at ring position p
