@@ -239,6 +239,8 @@ endtask
 `include "btp_test_raw_freeze_edges.svh"
 `include "btp_test_resync_header.svh"
 `include "btp_test_playback_rst_pulse.svh"
+`include "btp_test_raw_read_freeze.svh"
+`include "btp_test_presetn_bank.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -288,7 +290,9 @@ string test_names[$] = '{
     "raw_map",
     "raw_freeze_edges",
     "resync_header",
-    "playback_rst_pulse"
+    "playback_rst_pulse",
+    "raw_read_freeze",
+    "presetn_bank"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -344,6 +348,8 @@ task automatic run_test(string name);
     "raw_freeze_edges": fork test_raw_freeze_edges(); join
     "resync_header": fork test_resync_header(); join
     "playback_rst_pulse": fork test_playback_rst_pulse(); join
+    "raw_read_freeze": fork test_raw_read_freeze(); join
+    "presetn_bank": fork test_presetn_bank(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
