@@ -1698,6 +1698,41 @@ package btp_raw_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
+    // Outcomes that the specification leaves open
+    // -------------------------------------------------------------------------
+    // A raw unfreeze next to a crossing start may take effect with one of two
+    // crossings. A test that has read which one from the frozen status settles
+    // it here, before any event or read depends on it: crossing `first` and
+    // every later one are recorded, the open ones before it are not and read
+    // as zero, because the map is cleared when the unfreeze takes effect.
+    function void settle_raw_resume(longint first);
+      if (!raw_unfreezing && !raw_resume_open) return;
+      foreach (by_seq[s]) begin
+        btp_raw_xing x;
+        x = by_seq[s];
+        if (s < seq_base || x.raw_state != REC_UNKNOWN) continue;
+        x.raw_state = (s >= first) ? REC_YES : REC_NO;
+        foreach (ring_seq[p, k]) begin
+          if (ring_seq[p][k] != s) continue;
+          ring_care[p][k] = 1;
+          if (x.raw_state == REC_NO) begin
+            ring_map[p][k]  = 0;
+            ring_word[p][k] = '0;
+          end
+        end
+      end
+      raw_resume_open = 0;
+      if (raw_unfreezing && by_seq.exists(first) && by_seq[first].raw_state == REC_YES) begin
+        finish_unfreeze(by_seq[first]);
+      end else if (raw_unfreezing) begin
+        raw_unfreeze_exact = 1;
+        if (current != null && current.seq < first)
+          st_raw_frozen.set(current.t0 + UNFREEZE_DONE + READ_EARLY, 1);
+      end
+      if (trace) $display("RAW TRACE: raw unfreeze settled on crossing seq %0d", first);
+    endfunction
+
+    // -------------------------------------------------------------------------
     // Queries for tests
     // -------------------------------------------------------------------------
     function bit raw_is_frozen();

@@ -241,6 +241,7 @@ endtask
 `include "btp_test_playback_rst_pulse.svh"
 `include "btp_test_raw_read_freeze.svh"
 `include "btp_test_presetn_bank.svh"
+`include "btp_test_raw_freeze_corners.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -292,7 +293,8 @@ string test_names[$] = '{
     "resync_header",
     "playback_rst_pulse",
     "raw_read_freeze",
-    "presetn_bank"
+    "presetn_bank",
+    "raw_freeze_corners"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -350,6 +352,7 @@ task automatic run_test(string name);
     "playback_rst_pulse": fork test_playback_rst_pulse(); join
     "raw_read_freeze": fork test_raw_read_freeze(); join
     "presetn_bank": fork test_presetn_bank(); join
+    "raw_freeze_corners": fork test_raw_freeze_corners(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
