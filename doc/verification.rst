@@ -61,6 +61,15 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``lock_numbers``
      -
      -
+   * - Resync beside the frame of a header slot: an accepted resync in each
+       phase 0 to 10, once in the frame that carries the header slot of an
+       event, which must finish, and once in the 11 cycles before that frame,
+       where the event and a later waiting one must be dropped. A resync up to
+       three cycles before the frame may find the slot taken, and the event
+       must then be sent whole or not at all
+     - ``resync_header``
+     - ``cov_resync_before_frame``, ``cov_resync_in_transmission``
+     -
    * - Crossing counter, BCR offset, orbit wrap, misalignment
      - ``bcr``, ``lock_numbers``
      - ``cov_misaligned_bcr``
@@ -91,6 +100,14 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``bank_swap``, ``consecutive``, ``numpy``, ``bank_rules``
      - ``cg_swap_phase``
      - 8
+   * - Coefficient banks: ``presetn`` low from ``T(n) + k`` for every ``k``
+       of a crossing, for one and for three cycles, with bank 0 and bank 1
+       active before, alone, after a swap request that it drops and before
+       a swap request that applies to crossing ``n``. ``BANK`` is checked in
+       the headers of crossings ``n - 1``, ``n`` and ``n + 1`` on every lane
+     - ``presetn_bank``
+     - ``cov_apb_reset_bank_last``, ``cov_apb_reset_bank_next``
+     -
    * - Coefficient banks: a swap request at ``T(n) + 3`` and one after it,
        ``STATUS.SWAP_PENDING``, the bank and a pending swap kept by
        ``rst_n`` and cleared by ``presetn``
@@ -201,6 +218,31 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``raw_freeze_edges``
      -
      -
+   * - Freeze: history reads that meet a freeze or an unfreeze. A raw and a
+       spy read set up in every cycle from 17 cycles before the status is set
+       by a freeze on an accept or by a software trigger, and in every cycle
+       from the first after a raw or spy unfreeze write until the status
+       clears. The model decides each read by the status in its first access
+       cycle and in the cycle it takes its word, and checks its data or
+       PSLVERR and the cycle of ``pready``
+     - ``raw_read_freeze``
+     - ``cov_history_read_near_freeze``, ``cov_history_read_near_unfreeze``
+     -
+   * - Freeze: raw unfreeze corners. An unfreeze at ``T(n) - 1`` and ``T(n)``
+       after one event accepted one to five crossings before ``n`` while
+       frozen, which restarts recording with ``n``, with ``n + 1`` when the
+       copy ends in the access cycle, or after the copy, which the ports do
+       not show. An unfreeze one cycle
+       before, in and after a re-locking phase 0, and in and before it with
+       the derandomizer full and an accept dropped there. A freeze and an
+       unfreeze on crossings cut by re-locks 1, 4, 7 and 10 cycles late. The
+       crossing taken is read from ``STATUS.RAW_FROZEN`` and settled in the
+       model, which then checks an event over that crossing and the ring reads
+       exactly
+     - ``raw_freeze_corners``
+     - ``cov_unfreeze_at_start_events_held``, ``cov_unfreeze_at_relock``,
+       ``cov_unfreeze_at_relock_accept_dropped``
+     -
    * - Events: look-back, sample count, incomplete flag
      - ``raw_basic``, ``raw_masks``, ``readout_unit``
      - ``cg_accept``
@@ -290,6 +332,13 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``playback_edges``
      - ``cov_playback_cfg_near_start``, ``cov_playback_cfg_near_pulse``
      - 20
+   * - Playback: ``rst_n`` low for exactly one cycle at ``T(n)`` + 0, 1, 3,
+       7 and 10, while playback is armed and while a loop run plays and is
+       armed. No run goes on, a test pulse after the reset starts nothing,
+       and a new arm and pulse play again
+     - ``playback_rst_pulse``
+     - ``cov_core_reset_pulse_armed``, ``cov_core_reset_pulse_playing``
+     -
    * - Playback: ``PLAYBACK_CMD`` written while ``rst_n`` is low, and in the
        first cycle after
      - ``playback_edges``
@@ -335,12 +384,6 @@ The following rules have no top-level test that checks them.
   reads rather than at the cycle of section Configuration timing, so a test
   must not read the spy words of a crossing whose ``SCALE`` was written
   during it.
-* The reference model accepts the old value of a LUT entry in a chain read up
-  to four cycles after the ``pready`` of the write that changed it. The
-  interface specification, section Memories, lets a chain read in the
-  crossing of the write see either value but requires the new value after
-  ``pready``, and does not say which rule holds for a chain read in the same
-  crossing after ``pready``.
 
 Cover points
 ============
@@ -371,6 +414,12 @@ are listed in the following table.
        from ``BCR_OFFSET``
    * - ``cg_resync_phase``
      - A resync is accepted in timer phase ``p``, for every phase 0 to 10
+   * - ``cov_resync_before_frame``
+     - A frame starts 1 to 4 cycles after a resync accepted while an event
+       waits for its header slot
+   * - ``cov_resync_in_transmission``
+     - A resync is accepted while an event is in transmission and another
+       waits
    * - ``cg_accept``
      - An accept is taken with ``LOOKBACK`` 0 and 200, and with ``NSAMPLES``
        2, 4, 5 and 8
@@ -383,6 +432,18 @@ are listed in the following table.
        are in the derandomizer
    * - ``cov_unfreeze_events_waiting``
      - A raw unfreeze is requested while events are in the derandomizer
+   * - ``cov_unfreeze_at_start_events_held``
+     - The same, with the access cycle in phase 10 or 0
+   * - ``cov_unfreeze_at_relock``
+     - A raw unfreeze has its access cycle in a re-locking phase 0 or the
+       cycle after
+   * - ``cov_unfreeze_at_relock_accept_dropped``
+     - The same, with an accept dropped in that phase 0
+   * - ``cov_history_read_near_freeze``
+     - A history read is set up within 37 cycles after a freeze trigger or an
+       accept that freezes
+   * - ``cov_history_read_near_unfreeze``
+     - A history read is set up within 15 cycles after an unfreeze
    * - ``cov_spy_mask_swap``
      - A ``MASK0`` or ``MASK1`` write masks an enabled channel and enables a
        masked one while the spy history records, taken from the spy triggers
@@ -407,6 +468,17 @@ are listed in the following table.
      - An APB setup phase is in the first cycle after ``rst_n`` rises
    * - ``cov_access_after_apb_reset``
      - An APB setup phase is in the first cycle after ``presetn`` rises
+   * - ``cov_apb_reset_bank_last``
+     - ``presetn`` falls in timer phase 4, the last cycle whose reset gives
+       the crossing bank 0
+   * - ``cov_apb_reset_bank_next``
+     - ``presetn`` falls in timer phase 5, whose reset acts from the next
+       crossing
+   * - ``cov_core_reset_pulse_armed``
+     - ``rst_n`` is low for exactly one cycle while ``PLAYBACK_ARMED`` is set,
+       as followed from the writes and pulses
+   * - ``cov_core_reset_pulse_playing``
+     - The same, while the frame headers show ``PLAYBACK``
    * - ``cov_test_access_after_cut_write``
      - ``presetn`` falls in the access phase of a test-memory write, and a
        test-memory transfer has its setup phase in the first cycle after

@@ -581,6 +581,96 @@ module btp_cover
   cov_resync_in_transmission :
   cover property (@(posedge clk) resync_ok && in_flight_q && events_q > 1);
 
+  // History reads set up while a freeze or an unfreeze is on its way. The
+  // ages count the cycles since the last request.
+  localparam int unsigned FREEZE_REACH = PHASES + 26;
+  localparam int unsigned UNFREEZE_REACH = 15;
+
+  int unsigned freeze_age_q;
+  int unsigned unfreeze_age_q;
+  logic        history_setup;
+
+  assign history_setup = apb_setup && !pwrite &&
+      (paddr[19:17] == 3'b101 || (paddr >= ADDR_SPY_MEM && paddr < ADDR_SPY_END));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_age_q   <= 0;
+      unfreeze_age_q <= 0;
+    end else begin
+      if (raw_trigger || spy_trigger) freeze_age_q <= 1;
+      else if (freeze_age_q != 0 && freeze_age_q < FREEZE_REACH) freeze_age_q <= freeze_age_q + 1;
+      else freeze_age_q <= 0;
+      if (raw_unfreeze || spy_unfreeze) unfreeze_age_q <= 1;
+      else if (unfreeze_age_q != 0 && unfreeze_age_q < UNFREEZE_REACH)
+        unfreeze_age_q <= unfreeze_age_q + 1;
+      else unfreeze_age_q <= 0;
+    end
+  end
+
+  cov_history_read_near_freeze :
+  cover property (@(posedge clk) rst_n && history_setup && freeze_age_q != 0);
+
+  cov_history_read_near_unfreeze :
+  cover property (@(posedge clk) rst_n && history_setup && unfreeze_age_q != 0);
+
+  // Raw unfreeze next to a crossing start with events held, and next to a
+  // re-locking phase 0, alone or with an accept dropped there
+  int unsigned relock_age_q;
+  logic        relock_accept_full_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      relock_age_q         <= 0;
+      relock_accept_full_q <= 1'b0;
+    end else if (timer_relock) begin
+      relock_age_q         <= 1;
+      relock_accept_full_q <= accept_full;
+    end else begin
+      relock_age_q <= next_age(relock_age_q);
+    end
+  end
+
+  cov_unfreeze_at_start_events_held :
+  cover property (@(posedge clk) rst_n && raw_unfreeze && events_q != 0 &&
+                  (phase == '0 || phase == PHASE_W'(PHASES - 1)));
+
+  cov_unfreeze_at_relock :
+  cover property (@(posedge clk) rst_n && raw_unfreeze && (timer_relock || relock_age_q == 1));
+
+  cov_unfreeze_at_relock_accept_dropped :
+  cover property (@(posedge clk) rst_n && raw_unfreeze && ((timer_relock && accept_full) ||
+                  (relock_age_q == 1 && relock_accept_full_q)));
+
+  // APB reset on both sides of the bank capture of a crossing
+  cov_apb_reset_bank_last :
+  cover property (@(posedge clk) presetn_q && !presetn && locked_q && phase == PHASE_W'(4));
+
+  cov_apb_reset_bank_next :
+  cover property (@(posedge clk) presetn_q && !presetn && locked_q && phase == PHASE_W'(5));
+
+  // Core reset of exactly one cycle, with playback armed or running before it
+  logic rst_n_q2;
+  logic armed_seen_q;
+  logic playing_seen_q;
+  logic one_cycle_reset;
+
+  always_ff @(posedge clk) begin
+    rst_n_q2 <= rst_n_q;
+    if (rst_n) begin
+      armed_seen_q   <= armed_q;
+      playing_seen_q <= playing_q;
+    end
+  end
+
+  assign one_cycle_reset = rst_n && !rst_n_q && rst_n_q2;
+
+  cov_core_reset_pulse_armed :
+  cover property (@(posedge clk) one_cycle_reset && armed_seen_q);
+
+  cov_core_reset_pulse_playing :
+  cover property (@(posedge clk) one_cycle_reset && playing_seen_q);
+
   cov_mode_change_in_flight :
   cover property (@(posedge clk) mode_write && in_flight_q);
 
