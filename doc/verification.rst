@@ -224,7 +224,11 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        from the first after a raw or spy unfreeze write until the status
        clears. The model decides each read by the status in its first access
        cycle and in the cycle it takes its word, and checks its data or
-       PSLVERR and the cycle of ``pready``
+       PSLVERR and the cycle of ``pready``. One APB master carries both the
+       command and the read, so a raw unfreeze clears the status at most 11
+       cycles after the setup cycle of a read that follows it, a spy unfreeze
+       at most 12, and a raw trigger sets it at most ``BEATS`` + 12, and the
+       later cycles of the 16-cycle limit are not reached
      - ``raw_read_freeze``
      - ``cov_history_read_near_freeze``, ``cov_history_read_near_unfreeze``
      -
@@ -232,9 +236,9 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        after one event accepted one to five crossings before ``n`` while
        frozen, which restarts recording with ``n``, with ``n + 1`` when the
        copy ends in the access cycle, or after the copy, which the ports do
-       not show. An unfreeze one cycle
-       before, in and after a re-locking phase 0, and in and before it with
-       the derandomizer full and an accept dropped there. A freeze and an
+       not show. An unfreeze one cycle before, in and after a re-locking
+       phase 0, and in and before it with the derandomizer full and an
+       accept dropped there. A freeze and an
        unfreeze on crossings cut by re-locks 1, 4, 7 and 10 cycles late. The
        crossing taken is read from ``STATUS.RAW_FROZEN`` and settled in the
        model, which then checks an event over that crossing and the ring reads
