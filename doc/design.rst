@@ -7,7 +7,7 @@ Bariloche-TPG Design Description
 Structure
 =========
 
-The block is built from seven units and four leaf wrappers. Units connect
+The block is built from seven units and five leaf wrappers. Units connect
 through SystemVerilog interfaces with modports, and ``btp_top`` has flat ports
 only. The units are listed in the following table.
 
@@ -70,6 +70,8 @@ listed in the following table.
                           memory, which is read in most cycles of a run).
    ``btp_regfile``        1R1W flop array, each row clock-gated by its write enable
    ``btp_clock_gate``     Latch-based clock gate, ICG cell for synthesis
+   ``btp_lockup_latch``   Latches transparent while their clock is low, in front of
+                          the macro pins
    ``btp_tmr_reg``        Three copies, majority voter, scrub and mismatch flag
    =====================  =============================================================
 
@@ -83,7 +85,8 @@ The interfaces between the units are listed in the following table.
    ``btp_timing_if``       control, all          Lock, phase, ring slot, re-lock, bank
    ``btp_cfg_if``          control, datapath     Voted configuration fields
    ``btp_sample_if``       ingress, FIR          Delayed samples of one beat
-   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results
+   ``btp_fir_if``          FIR, peak             One schedule cycle of engine results,
+                                                 tags of the next result cycle
    ``btp_energy_if``       peak, framer          Energy store writes
    ``btp_frame_if``        control, framer       Frame start and descriptor
    ``btp_mem_if``          control, memories     APB memory access
@@ -120,6 +123,34 @@ Liberty charges power on every clock edge, whatever ``ce_in`` says, which is
 why the clock is gated rather than only the chip enable. The row of the last
 access is registered and selects the read data.
 
+Every input of a macro (``ce_in``, ``we_in``, ``addr_in`` and ``wd_in``) passes a
+lockup latch of ``btp_lockup_latch``, which is transparent while its clock is
+low. The latches of one macro are clocked by an x1 logic clock gate with the
+same enable as the macro gate. In layout the macro clock, behind its own x4
+gate, arrives 100 to 150 ps after the clock of the flops that launch the macro
+inputs. The macro hold time is 50 ps and the flop clock-to-output is 47.7 ps at
+the fast corner, so the paths into the macro pins missed hold, and hold
+repair on thousands of ``wd_in`` and ``addr_in`` pins of the history unit did
+not converge. The logic gate is an ordinary sink of the clock tree, so
+clock-tree synthesis balances the latches with the launching flops. A latch
+closes at the rising edge that ends an access and opens again at the falling
+edge, so the macro pins hold their values for half a cycle after the macro
+edge, wherever the macro gate is placed. Hold is then checked at the latch, as
+for any flop. The latches are clocked only in access cycles, and stay
+transparent in the others. In synthesis they map to the platform latch
+``DLLx1_ASAP7_75t_R`` through the flow's latch map, 1,609 of them in the small
+build.
+
+A path that reaches a latch after its falling edge borrows time from the
+macro side, so OpenSTA gives a slack of 0 at the latch and checks the rest of
+the path at the macro pin. ``make synth`` therefore also reports the worst
+setup slack over every endpoint other than the latches. In
+``make synth BTP_BUILD=small`` the latches borrow at most 463.1 ps of the
+1,104.8 ps allowed at the slow corner, on the chip enable of the
+derandomizer, and the macro pin behind that latch keeps +548.0 ps. Hold into
+the macro pins is +1,097.5 ps at the fast corner, where it was -22.3 ps with
+the pins driven straight from flops.
+
 The macro of row ``r`` and column ``c`` is the instance
 ``g_macro.g_row[r].g_col[c].g_<shape>.u_macro`` of the wrapper, for example
 ``g_2048x39``. Testbench backdoors use these paths.
@@ -147,6 +178,7 @@ beat and ``s`` the schedule cycle.
    Delay line read                         ``k + 3``           10 / 4
    ``sample_if`` beat ``k`` valid          ``k + 4``           11 / 5
    Schedule cycle ``s`` operands loaded    ``5 + s``           15 / 15
+   Peak buffer row read ahead              ``9 + s``           19 / 19
    ``fir_if`` results of cycle ``s``       ``10 + s``          20 / 20
    Peak decision registered                ``11 + s``          21 / 21
    Clip, scale, LUT address registered     ``12 + s``          22 / 22
@@ -295,6 +327,22 @@ engine pair. In the small build the result of job ``2c`` is held until job
 to ``f[2n+1]`` and takes the peak decision of section Peak detection of the
 interface specification.
 
+The results of the previous crossing wait in a peak buffer with one row per
+schedule cycle and port. The row of a completion, and the test
+``f[2n-1] > f[2n-2]`` on it, are taken one result cycle ahead from the tags of
+the next cycle (``fir_if.next_active`` and ``fir_if.next_sched``, one stage
+earlier in the tag pipeline of the FIR feed) and registered, so the decision
+starts at flops. A schedule cycle never repeats in consecutive result cycles,
+so the row read ahead is never the row being written, which
+``a_next_row_not_written`` checks.
+
+Before placement, the worst setup path of the large-build peak unit ran from
+``fir_if.sched`` through the buffer read and the decision into the enable of
+the decision value gate, with +891.8 ps at the slow corner. With the read
+ahead that gate has +1,184.4 ps, and the worst endpoints of the unit are the
+lockup latches of the LUT macros (+351.8 ps) and the macro pins behind them
+(+978.2 ps), all from ``make -C syn synth-unit-peak``.
+
 The calibration LUT of bank ``b`` is the instance ``u_peak.g_bank[b].u_lut`` of
 ``btp_sram_sp`` in ``btp_top``, 2,048 words of 32 bits with four entries to a
 word. Entry ``e`` of channel ``c`` is bits ``[8*(e mod 4) +: 8]`` of word
@@ -424,7 +472,13 @@ next access to that memory waits for it. The waiting access launches in the
 first cycle with the old request low and checks again in that cycle whether it is
 allowed, because a playback run may have started since its first access
 cycle. A waiting access is thus the only one that can be refused after its
-first access cycle.
+first access cycle by the port itself.
+
+A history can also refuse a read that its port launched. ``btp_mem_if``
+carries ``error`` beside ``ack``, and a history that has started recording
+again before it took the word of a waiting read acknowledges it with ``error``
+set, two cycles after the refusal as for a grant. The port then completes the
+transfer with PSLVERR. The LUT and the test memory tie ``error`` low.
 
 ``STATUS.PLAYBACK`` and ``STATUS.PLAYBACK_ARMED`` are the registers
 ``play.running`` and ``play.armed`` of ingress. They are merged into the read
@@ -509,7 +563,12 @@ as the beats of an older crossing. A cut crossing never updates ``last_seq``,
 but once a later crossing is recorded it lies inside ``first_seq`` to
 ``last_seq`` and the copy engine reads it like any other.
 
-APB reads of the raw history use the write phases while it is frozen. Both
+APB reads of the raw history use the write phases while it is frozen. After
+an unfreeze the beats of the first crossing recorded take every write phase of
+an enabled beat, so a read that is still waiting at ``start_now`` is refused in
+the next cycle, the first write phase of that crossing, through the ``refuse``
+input of ``btp_mem_reply``. Grants need ``frozen_q``, so a masked beat never
+lets such a read through to the new recording. Both
 histories use ``btp_sram_sp`` and have their clocks gated in every cycle
 without an access.
 
@@ -562,6 +621,12 @@ The flags are set by ``rst_n`` because the data register has no reset. Every
 term of a field's gate enable comes from a flop: ``active``, ``we`` and
 ``nonzero`` from the output stage of the peak unit, and ``recording_q``,
 ``resume_q`` and the flag from the spy history.
+
+An APB read of the spy history registers its word address and takes the word
+in the next cycle. A frozen history writes nothing, so that cycle is always
+free. If capture has restarted by then, ``frozen_q`` is low and the read is
+refused in that cycle instead, with the acknowledge at the same time as for a
+read.
 
 The ring position of a crossing is taken from ``hist.current_seq`` when its
 schedule cycle 0 arrives, in phase 2 of the next crossing, less one. A
@@ -624,7 +689,10 @@ The drain sends the oldest copied event as a header slot and data slots. It
 reads the one or two words of each group of eight channels, extracts each
 channel's ``N`` samples into a sample buffer, and cuts slots of
 ``SLOT_SAMPLES`` samples. Up to ``NUM_LANES`` finished slots wait in the slot
-buffer, and ``slot.ready_count`` says how many.
+buffer, and ``slot.ready_count`` says how many. In the cycle of a resync,
+``ready_count`` covers only the leading slots of the event in transmission and
+never a header slot. A header slot taken in that cycle would start an event in
+a frame after the resync, while the resync drops that event.
 
 The framer takes ``min(ready_count, raw lanes)`` slots in the cycle of
 ``frame.start``, and pulses ``slot.take`` with the count in that cycle for
