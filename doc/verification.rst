@@ -64,9 +64,9 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
    * - Resync beside the frame of a header slot: an accepted resync in each
        phase 0 to 10, once in the frame that carries the header slot of an
        event, which must finish, and once in the 11 cycles before that frame,
-       where the event and a later waiting one must be dropped. A resync up to
-       three cycles before the frame may find the slot taken, and the event
-       must then be sent whole or not at all
+       where the event and a later waiting one must be dropped, except for a
+       resync up to three cycles before the frame, whose header slot counts
+       as sent and whose event must finish
      - ``resync_header``
      - ``cov_resync_before_frame``, ``cov_resync_in_transmission``
      -

@@ -469,6 +469,7 @@ package btp_raw_model_pkg;
     logic            [      31:0] hread_data;
     logic            [      31:0] hread_care;
     longint unsigned              hread_exact_reads;
+    longint unsigned              ready_checked;
     btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
@@ -494,6 +495,7 @@ package btp_raw_model_pkg;
       preset_seen = 0;
       hread_open = 0;
       hread_exact_reads = 0;
+      ready_checked = 0;
       cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
@@ -1182,6 +1184,100 @@ package btp_raw_model_pkg;
       events[found].header_frame = frame;
       events_received++;
       return events[found];
+    endfunction
+
+    // Ready cycles of the header slot and the first data slot of an event
+    // that finds the readout idle. Returns 0 when the event does not.
+    localparam int unsigned COPY_FIRST = 2;
+    localparam int unsigned DRAIN_FIRST = 4;
+    localparam int unsigned DRAIN_LAST = 11;
+    localparam int unsigned HEADER_READY = 4;
+    localparam int unsigned DATA_READY = 5;
+
+    function bit idle_ready(btp_raw_event e, output longint unsigned header_ready,
+                            output longint unsigned data_ready);
+      longint last_seq;
+      longint unsigned start;
+      longint unsigned last_word;
+      int unsigned words;
+      int unsigned drains;
+      header_ready = 0;
+      data_ready = 0;
+      if (e.resynced || e.clear_epoch != clear_epoch) return 0;
+      foreach (events[i]) begin
+        if (events[i] == e) break;
+        if (events[i].state inside {EV_DROP, EV_RESYNC_DROP, EV_LOST}) continue;
+        if (!events[i].last_seen || events[i].last_frame - RELEASE_BEFORE >= e.accept_cycle)
+          return 0;
+      end
+      last_seq = e.first_seq + ((e.nsamples > SAMPLES_PER_CH) ? 1 : 0);
+      for (longint s = e.first_seq; s <= last_seq; s++) begin
+        if (s < seq_base || !by_seq.exists(s)) return 0;
+        if (by_seq[s].raw_state != REC_YES || by_seq[s].raw_cut || by_seq[s].beats_taken < BEATS)
+          return 0;
+      end
+      if (!by_seq.exists(last_seq + 1) && last_seq != seq) return 0;
+
+      // Copy cycles T(m) - 1, T(m) and T(m) + 1, one word each
+      start = e.accept_cycle + COPY_FIRST;
+      if (by_seq[last_seq].t0 + BEATS + COPY_FIRST > start)
+        start = by_seq[last_seq].t0 + BEATS + COPY_FIRST;
+      words = (e.nsamples > SAMPLES_PER_CH) ? 2 * BEATS : BEATS;
+      last_word = 0;
+      for (longint s = e.seq; words > 0; s++) begin
+        if (!by_seq.exists(s)) return 0;
+        for (int d = -1; d <= 1 && words > 0; d++) begin
+          longint unsigned t;
+          t = by_seq[s].t0 + longint'(d);
+          if (t < start) continue;
+          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 - 1 && d >= 0) continue;
+          last_word = t;
+          words--;
+        end
+      end
+      header_ready = last_word + HEADER_READY;
+
+      // Drain cycles T(m) + 4 to T(m) + 11
+      drains = (e.nsamples > SAMPLES_PER_CH) ? 2 : 1;
+      for (longint s = e.seq; drains > 0; s++) begin
+        if (!by_seq.exists(s)) return 0;
+        for (int d = DRAIN_FIRST; d <= DRAIN_LAST && drains > 0; d++) begin
+          longint unsigned t;
+          t = by_seq[s].t0 + longint'(d);
+          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 + DRAIN_FIRST) break;
+          if (t < header_ready) continue;
+          drains--;
+          if (drains == 0) data_ready = t + DATA_READY;
+        end
+      end
+      return 1;
+    endfunction
+
+    // The header slot leaves in the first frame taken at or after its ready
+    // cycle, and the first data slot likewise, after the header slot when
+    // both fall in one frame with a single framed lane
+    function void check_ready(btp_raw_event e, longint unsigned data_frame, bit same_lane_free);
+      longint unsigned header_ready;
+      longint unsigned data_ready;
+      if (!idle_ready(e, header_ready, data_ready)) return;
+      ready_checked++;
+      if (e.header_frame - RELEASE_BEFORE < header_ready ||
+          e.header_frame - RELEASE_BEFORE >= header_ready + FRAME_BEATS)
+        report($sformatf(
+               "event %0d: header slot in the frame at %0d, ready from cycle %0d",
+               e.event_num,
+               e.header_frame,
+               header_ready
+               ));
+      if (data_frame - RELEASE_BEFORE < data_ready ||
+          (data_frame - RELEASE_BEFORE >= data_ready + FRAME_BEATS &&
+           !(data_frame == e.header_frame + FRAME_BEATS && !same_lane_free)))
+        report($sformatf(
+               "event %0d: first data slot in the frame at %0d, ready from cycle %0d",
+               e.event_num,
+               data_frame,
+               data_ready
+               ));
     endfunction
 
     function void note_last(btp_raw_event e, longint unsigned frame);

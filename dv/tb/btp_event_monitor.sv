@@ -51,6 +51,9 @@ module btp_event_monitor
   btp_raw_slot_t   expected_slots [$];
   int unsigned     slot_index;
   bit              in_event;
+  bit              header_lane_free;
+  longint unsigned last_unframed = 0;
+  int unsigned     framed_lanes;
   bit              skipping;
   longint unsigned previous_start;
 
@@ -135,6 +138,7 @@ module btp_event_monitor
               ));
       model_raw.expected_data(current, expected_slots);
       slot_index = 0;
+      header_lane_free = lane + 1 < framed_lanes;
       in_event   = 1'b1;
       if (last) begin
         error($sformatf("lane %0d frame at %0d: header slot marked last", lane, start));
@@ -150,6 +154,10 @@ module btp_event_monitor
       if (last) skipping = 1'b0;
       return;
     end
+    // The header frame, or the frame after it when every framed lane of the
+    // header frame was taken, bounds the first data slot
+    if (slot_index == 0 && (last_unframed == 0 || last_unframed < current.accept_cycle))
+      model_raw.check_ready(current, start, lane != 0 || header_lane_free);
     if (slot_index >= expected_slots.size()) begin
       error($sformatf(
             "event %0d: data slot %0d beyond the %0d expected",
@@ -209,6 +217,12 @@ module btp_event_monitor
       return;
     end
 
+    framed_lanes = 0;
+    foreach (expected.framed[l]) if (expected.framed[l]) framed_lanes = l + 1;
+
+    // A frame without a framed lane takes no slot, so no ready cycle holds
+    // across it
+    if (framed_lanes == 0) last_unframed = start;
     overflow = model_raw.overflow_flag(previous_start, start);
     frozen = model_raw.frozen_flag(start);
     previous_start = start;
@@ -302,9 +316,9 @@ module btp_event_monitor
         "RAW frames=%0d slots=%0d compared=%0d overflow_flags=%0d frozen_flags=%0d undecided=%0d",
         frames_seen, slots_received, slots_compared, overflow_flags, frozen_flags,
         model_raw.events_maybe);
-    $display("RAW apb=%0d history_reads=%0d spy_reads=%0d errors: monitor=%0d model=%0d",
+    $display("RAW apb=%0d history_reads=%0d spy_reads=%0d ready_checked=%0d errors: monitor=%0d model=%0d",
              model_raw.apb_checked, model_raw.hist_reads_checked, model_raw.spy_reads_checked,
-             errors, model_raw.errors);
+             model_raw.ready_checked, errors, model_raw.errors);
   endfunction
 
 endmodule

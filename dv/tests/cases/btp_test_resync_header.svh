@@ -36,10 +36,10 @@ endfunction
 
 // Resync in phase `phase`, either in the frame that carries the header slot
 // (the event is in transmission and finishes) or in the 11 cycles before that
-// frame starts (the event is dropped, as is every later one). The framer takes
-// the slots of a frame three cycles before its start, so a resync in those
-// three cycles may find the header slot taken, and either outcome is allowed
-// there as long as the event is sent whole or not at all.
+// frame starts (the event is dropped, as is every later one). A header slot
+// counts as sent when its frame starts at most three cycles after the
+// resync, because the slots of a frame are taken three cycles before it
+// starts, so the event is then in transmission and finishes.
 task automatic header_round(int unsigned phase, bit in_frame);
   longint unsigned t0;
   longint unsigned frame;
@@ -59,6 +59,7 @@ task automatic header_round(int unsigned phase, bit in_frame);
   what = in_frame ? $sformatf("resync in phase %0d, %0d cycles into the header frame", phase,
                               resync - frame) :
       $sformatf("resync in phase %0d, %0d cycles before the header frame", phase, frame - resync);
+  in_frame = in_frame || either;
   received = evmon.events_received;
   errors = evmon.total_errors();
   $display("resync_header: accept at %0d, header frame at %0d, resync at %0d", t0, frame, resync);
@@ -87,12 +88,7 @@ task automatic header_round(int unsigned phase, bit in_frame);
                 what,
                 evmon.events_received - received
                 ));
-  end else if (either) begin
-    expect_true(e.header_seen ? (e.last_seen && e.header_frame == frame) : 1'b1, $sformatf(
-                "%s: event sent from the frame at %0d, not whole", what, e.header_frame));
-    expect_true(evmon.events_received == received + (e.header_seen ? 1 : 0), $sformatf(
-                "%s: %0d events received", what, evmon.events_received - received));
-    if (e.header_seen) header_taken++;
+    if (either) header_taken++;
   end else begin
     expect_true(!e.header_seen, $sformatf(
                 "%s: event sent, its header slot in the frame at %0d", what, e.header_frame));
