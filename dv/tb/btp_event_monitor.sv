@@ -157,7 +157,7 @@ module btp_event_monitor
     // The header frame, or the frame after it when every framed lane of the
     // header frame was taken, bounds the first data slot
     if (slot_index == 0 && (last_unframed == 0 || last_unframed < current.accept_cycle))
-      model_raw.check_ready(current, start, lane != 0 || header_lane_free);
+      model_raw.check_ready(current, start, header_lane_free);
     if (slot_index >= expected_slots.size()) begin
       error($sformatf(
             "event %0d: data slot %0d beyond the %0d expected",
