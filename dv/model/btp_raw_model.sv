@@ -20,6 +20,14 @@ package btp_raw_model_pkg;
   localparam int unsigned SPY_RESUME_DONE = 15;
   localparam int unsigned UNFREEZE_DONE = 2;
 
+  // Cycles of a history read that meets a freeze or an unfreeze: the span in
+  // which a raw read takes its word, from T(m), and pready after the take
+  localparam int unsigned RAW_TAKE_FIRST = 2;
+  localparam int unsigned RAW_TAKE_LAST = BEATS + 1;
+  localparam int unsigned RAW_TAKE_READY = 3;
+  localparam int unsigned SPY_TAKE = 2;
+  localparam int unsigned SPY_TAKE_READY = 3;
+
   // A re-locking strobe 1 to 4 cycles after T(n) keeps crossing n from its
   // FIR schedule, and one 5 to 14 cycles after T(n) cuts the schedule. The
   // spy row of a cut crossing is cleared with timing.relock.
@@ -452,6 +460,20 @@ package btp_raw_model_pkg;
     bit                           preset_seen;
     bit                           core_reset_seen;
     longint unsigned              core_reset_last;
+
+    // History read in flight. Its status in the first access cycle, and for
+    // a frozen history in the cycle its word is taken, decides the outcome.
+    bit                           hread_open;
+    logic            [      19:0] hread_addr;
+    longint unsigned              hread_first;
+    bit                           hread_exact;
+    bit                           hread_decided;
+    longint unsigned              hread_ready;
+    expect_e                      hread_error;
+    logic            [      31:0] hread_data;
+    logic            [      31:0] hread_care;
+    longint unsigned              hread_exact_reads;
+    longint unsigned              ready_checked;
     btp_apb_cuts                  cuts;
     longint unsigned              now;
     bit                           trace;
@@ -477,6 +499,9 @@ package btp_raw_model_pkg;
       preset_seen = 0;
       core_reset_seen = 0;
       core_reset_last = 0;
+      hread_open = 0;
+      hread_exact_reads = 0;
+      ready_checked = 0;
       cuts = new();
       now = 0;
       trace = $test$plusargs("raw_trace");
@@ -561,6 +586,7 @@ package btp_raw_model_pkg;
         core_reset_seen = 1;
         core_reset_last = cycle;
         core_reset(cycle);
+        hread_exact = 0;
         observe_apb(cycle, in);
         return;
       end
@@ -578,8 +604,18 @@ package btp_raw_model_pkg;
     endfunction
 
     local function void observe_apb(longint unsigned cycle, btp_port_sample_t in);
+      hread_step(cycle);
       if (in.apb_setup) apb_open = 1;
       if (in.apb_setup) apb_setup_cycle = cycle;
+      if (in.apb_setup && !in.apb_write && in.presetn && in.apb_addr >= A_RAW_MEM &&
+          in.apb_addr < A_SPY_END) begin
+        hread_open = 1;
+        hread_addr = in.apb_addr;
+        hread_first = cycle + 1;
+        hread_decided = 0;
+        hread_exact = in.rst_n && !cuts.behind(cycle + 1, in.apb_addr);
+      end
+      if (!in.presetn) hread_open = 0;
       if (in.apb_done && in.presetn && preset_seen) observe_transfer(cycle, in);
       if (in.apb_done) apb_open = 0;
       if (!in.presetn) begin
@@ -869,7 +905,6 @@ package btp_raw_model_pkg;
       clear.hi = NEVER;
       clears.push_back(clear);
       while (clears.size() > 16) void'(clears.pop_front());
-      foreach (ring_map[p, k]) if (ring_seq[p][k] < raw_unfreeze_boundary) ring_care[p][k] = 0;
 
       if (current != null && current.t0 == access) resume_raw(current);
     endfunction
@@ -1182,6 +1217,100 @@ package btp_raw_model_pkg;
       return events[found];
     endfunction
 
+    // Ready cycles of the header slot and the first data slot of an event
+    // that finds the readout idle. Returns 0 when the event does not.
+    localparam int unsigned COPY_FIRST = 2;
+    localparam int unsigned DRAIN_FIRST = 4;
+    localparam int unsigned DRAIN_LAST = 11;
+    localparam int unsigned HEADER_READY = 4;
+    localparam int unsigned DATA_READY = 5;
+
+    function bit idle_ready(btp_raw_event e, output longint unsigned header_ready,
+                            output longint unsigned data_ready);
+      longint last_seq;
+      longint unsigned start;
+      longint unsigned last_word;
+      int unsigned words;
+      int unsigned drains;
+      header_ready = 0;
+      data_ready = 0;
+      if (e.resynced || e.clear_epoch != clear_epoch) return 0;
+      foreach (events[i]) begin
+        if (events[i] == e) break;
+        if (events[i].state inside {EV_DROP, EV_RESYNC_DROP, EV_LOST}) continue;
+        if (!events[i].last_seen || events[i].last_frame - RELEASE_BEFORE >= e.accept_cycle)
+          return 0;
+      end
+      last_seq = e.first_seq + ((e.nsamples > SAMPLES_PER_CH) ? 1 : 0);
+      for (longint s = e.first_seq; s <= last_seq; s++) begin
+        if (s < seq_base || !by_seq.exists(s)) return 0;
+        if (by_seq[s].raw_state != REC_YES || by_seq[s].raw_cut || by_seq[s].beats_taken < BEATS)
+          return 0;
+      end
+      if (!by_seq.exists(last_seq + 1) && last_seq != seq) return 0;
+
+      // Copy cycles T(m) - 1, T(m) and T(m) + 1, one word each
+      start = e.accept_cycle + COPY_FIRST;
+      if (by_seq[last_seq].t0 + BEATS + COPY_FIRST > start)
+        start = by_seq[last_seq].t0 + BEATS + COPY_FIRST;
+      words = (e.nsamples > SAMPLES_PER_CH) ? 2 * BEATS : BEATS;
+      last_word = 0;
+      for (longint s = e.seq; words > 0; s++) begin
+        if (!by_seq.exists(s)) return 0;
+        for (int d = -1; d <= 1 && words > 0; d++) begin
+          longint unsigned t;
+          t = by_seq[s].t0 + longint'(d);
+          if (t < start) continue;
+          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 - 1 && d >= 0) continue;
+          last_word = t;
+          words--;
+        end
+      end
+      header_ready = last_word + HEADER_READY;
+
+      // Drain cycles T(m) + 4 to T(m) + 11
+      drains = (e.nsamples > SAMPLES_PER_CH) ? 2 : 1;
+      for (longint s = e.seq; drains > 0; s++) begin
+        if (!by_seq.exists(s)) return 0;
+        for (int d = DRAIN_FIRST; d <= DRAIN_LAST && drains > 0; d++) begin
+          longint unsigned t;
+          t = by_seq[s].t0 + longint'(d);
+          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 + DRAIN_FIRST) break;
+          if (t < header_ready) continue;
+          drains--;
+          if (drains == 0) data_ready = t + DATA_READY;
+        end
+      end
+      return 1;
+    endfunction
+
+    // The header slot leaves in the first frame taken at or after its ready
+    // cycle, and the first data slot likewise, after the header slot when
+    // both fall in one frame with a single framed lane
+    function void check_ready(btp_raw_event e, longint unsigned data_frame, bit same_lane_free);
+      longint unsigned header_ready;
+      longint unsigned data_ready;
+      if (!idle_ready(e, header_ready, data_ready)) return;
+      ready_checked++;
+      if (e.header_frame - RELEASE_BEFORE < header_ready ||
+          e.header_frame - RELEASE_BEFORE >= header_ready + FRAME_BEATS)
+        report($sformatf(
+               "event %0d: header slot in the frame at %0d, ready from cycle %0d",
+               e.event_num,
+               e.header_frame,
+               header_ready
+               ));
+      if (data_frame - RELEASE_BEFORE < data_ready ||
+          (data_frame - RELEASE_BEFORE >= data_ready + FRAME_BEATS &&
+           !(data_frame == e.header_frame + FRAME_BEATS && !same_lane_free)))
+        report($sformatf(
+               "event %0d: first data slot in the frame at %0d, ready from cycle %0d",
+               e.event_num,
+               data_frame,
+               data_ready
+               ));
+    endfunction
+
     function void note_last(btp_raw_event e, longint unsigned frame);
       if (trace) $display("RAW TRACE: event %0d last slot in frame %0d", e.event_num, frame);
       e.last_seen  = 1;
@@ -1449,8 +1578,29 @@ package btp_raw_model_pkg;
           if (in.apb_write) return;
           if (cycle > cuts.deadline(first, addr))
             report($sformatf("history read at %h took %0d cycles", addr, cycle - first + 1));
-          if (addr < A_SPY_MEM) hist_read(first, cycle, addr, expected, care, expected_error);
-          else if (addr < A_SPY_END) spy_read(first, cycle, addr, expected, care, expected_error);
+          if (addr < A_SPY_END && hread_open && hread_addr == addr && hread_first == first &&
+              hread_exact && hread_decided) begin
+            hread_open = 0;
+            hread_exact_reads++;
+            if (cycle != hread_ready)
+              report($sformatf(
+                     "history read at %h: pready in cycle %0d, expected %0d",
+                     addr,
+                     cycle,
+                     hread_ready
+                     ));
+            expected = hread_data;
+            care = hread_care;
+            expected_error = hread_error;
+            if (hread_error == EXPECT_0 && addr < A_SPY_MEM) hist_reads_checked++;
+            if (hread_error == EXPECT_0 && addr >= A_SPY_MEM && care == '1) spy_reads_checked++;
+          end else if (addr < A_SPY_MEM) begin
+            hread_open = 0;
+            hist_read(first, cycle, addr, expected, care, expected_error);
+          end else if (addr < A_SPY_END) begin
+            hread_open = 0;
+            spy_read(first, cycle, addr, expected, care, expected_error);
+          end
           else expected_error = EXPECT_1;
 
           // The specification gives no outcome for a history read that rst_n
@@ -1525,6 +1675,103 @@ package btp_raw_model_pkg;
         report($sformatf("STATUS.%s read %b, expected %0d", name, seen, line.latest()));
     endfunction
 
+    // A raw read takes its word in the first cycle after its first access
+    // cycle that lies in T(m) + 2 to T(m) + BEATS + 1 of a crossing m. A
+    // crossing that starts earlier ends that span.
+    local function bit raw_take_cycle(longint unsigned cycle);
+      if (current == null) return 0;
+      return cycle >= current.t0 + RAW_TAKE_FIRST && cycle <= current.t0 + RAW_TAKE_LAST;
+    endfunction
+
+    local function void hread_step(longint unsigned cycle);
+      btp_raw_timeline line;
+      longint status;
+      bit spy;
+      if (!hread_open || hread_decided || cycle < hread_first) return;
+      spy = hread_addr >= A_SPY_MEM;
+      line = spy ? st_spy_frozen : st_raw_frozen;
+      if (cycle == hread_first) begin
+        if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
+          hread_exact = 0;
+          hread_decided = 1;
+        end else if (status == 0) begin
+          hread_error = EXPECT_1;
+          hread_ready = cycle + 1;
+          hread_data = '0;
+          hread_care = '0;
+          hread_decided = 1;
+        end
+        return;
+      end
+      if (cycle > hread_first + HIST_ACCESS_MAX) begin
+        hread_exact = 0;
+        hread_decided = 1;
+        return;
+      end
+      if (spy ? (cycle != hread_first + SPY_TAKE) : !raw_take_cycle(cycle)) return;
+      hread_decided = 1;
+      hread_ready = cycle + (spy ? SPY_TAKE_READY : RAW_TAKE_READY);
+      if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
+        hread_exact = 0;
+        return;
+      end
+      hread_data = '0;
+      hread_care = '0;
+      if (status == 0) begin
+        hread_error = EXPECT_1;
+        return;
+      end
+      if (spy) spy_word(hread_addr, hread_data, hread_care, hread_error);
+      else raw_word(hread_addr, hread_data, hread_care, hread_error);
+    endfunction
+
+    local function void raw_word(logic [19:0] addr, output logic [31:0] expected,
+                                 output logic [31:0] care, output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned k;
+      int unsigned w;
+      offset = addr - A_RAW_MEM;
+      p = offset / (8 * 'h40);
+      k = (offset / 'h40) % 8;
+      w = (offset % 'h40) / 4;
+      expected = '0;
+      care = '1;
+      expected_error = EXPECT_0;
+      if (k >= BEATS || w >= RAW_WORDS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      expected = ring_map[p][k] ? ring_word[p][k][32*w+:32] : '0;
+      if (!ring_care[p][k]) care = '0;
+    endfunction
+
+    local function void spy_word(logic [19:0] addr, output logic [31:0] expected,
+                                 output logic [31:0] care, output expect_e expected_error);
+      int unsigned offset;
+      int unsigned p;
+      int unsigned c;
+      int unsigned h;
+      btp_raw_xing x;
+      offset = addr - A_SPY_MEM;
+      p = offset / (8 * 64);
+      c = (offset / 8) % 64;
+      h = (offset % 8) / 4;
+      expected = '0;
+      care = '1;
+      expected_error = EXPECT_0;
+      if (c >= NUM_CHANNELS) begin
+        expected_error = EXPECT_1;
+        return;
+      end
+      x = spy_ring[p];
+      if (x != null && x.seq >= seq_base) begin
+        if (h == 0) expected = {x.spy_odd[c], x.spy_even[c]};
+        else expected = {24'd0, x.spy_energy[c]};
+        if (!x.spy_care[c]) care = '0;
+      end
+    endfunction
+
     // Raw history window: word w of beat k at ring position p
     local function void hist_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
                                   output logic [31:0] expected, output logic [31:0] care,
@@ -1594,6 +1841,41 @@ package btp_raw_model_pkg;
         if (!x.spy_care[c] || (h == 0 && x.spy_fir_open[c])) care = '0;
       end
       if (care == '1) spy_reads_checked++;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Outcomes that the specification leaves open
+    // -------------------------------------------------------------------------
+    // A raw unfreeze next to a crossing start may take effect with one of two
+    // crossings. A test that has read which one from the frozen status settles
+    // it here, before any event or read depends on it: crossing `first` and
+    // every later one are recorded, the open ones before it are not and read
+    // as zero, because the map is cleared when the unfreeze takes effect.
+    function void settle_raw_resume(longint first);
+      if (!raw_unfreezing && !raw_resume_open) return;
+      foreach (by_seq[s]) begin
+        btp_raw_xing x;
+        x = by_seq[s];
+        if (s < seq_base || x.raw_state != REC_UNKNOWN) continue;
+        x.raw_state = (s >= first) ? REC_YES : REC_NO;
+        foreach (ring_seq[p, k]) begin
+          if (ring_seq[p][k] != s) continue;
+          ring_care[p][k] = 1;
+          if (x.raw_state == REC_NO) begin
+            ring_map[p][k]  = 0;
+            ring_word[p][k] = '0;
+          end
+        end
+      end
+      raw_resume_open = 0;
+      if (raw_unfreezing && by_seq.exists(first) && by_seq[first].raw_state == REC_YES) begin
+        finish_unfreeze(by_seq[first]);
+      end else if (raw_unfreezing) begin
+        raw_unfreeze_exact = 1;
+        if (current != null && current.seq < first)
+          st_raw_frozen.set(current.t0 + UNFREEZE_DONE + READ_EARLY, 1);
+      end
+      if (trace) $display("RAW TRACE: raw unfreeze settled on crossing seq %0d", first);
     endfunction
 
     // -------------------------------------------------------------------------

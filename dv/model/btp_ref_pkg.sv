@@ -23,6 +23,9 @@ package btp_ref_pkg;
   // its old value after the event that changes it
   localparam int unsigned STATUS_SLACK = 3;
 
+  // XING_NUM and STATUS.LOCKED change in cycle T(n) + 2
+  localparam int unsigned STATUS_LEAD = 2;
+
   // Cycles after the upset in which a scrub must have counted it
   localparam int unsigned SCRUB_SLACK = SCRUB_PERIOD + 8;
 
@@ -39,7 +42,12 @@ package btp_ref_pkg;
   localparam int unsigned START_HISTORY = 64;
 
   // Cycles after T(n) at which the steps of crossing n are evaluated
-  localparam int unsigned X_BANK = 3;
+  // The bank of a crossing is active from T(n) + 5. The model settles it one
+  // cycle earlier, for the jobs evaluated at X_JOBS, once the APB reset and
+  // the swap requests of that cycle are known.
+  localparam int unsigned X_BANK = 4;
+  localparam int unsigned X_BANK_ACTIVE = 5;
+  localparam int unsigned SWAP_LEAD = 3;
   localparam int unsigned X_JOBS = 4;
   localparam int unsigned X_SCALE = 10;
   localparam int unsigned X_LUT = 14;
@@ -371,7 +379,6 @@ package btp_ref_pkg;
     int unsigned number;
     int unsigned pointer;
     bit bank;
-    bit bank_care;
     bit enabled[NUM_CHANNELS];
     longint window[NUM_CHANNELS][WINDOW];
     bit window_sat[NUM_CHANNELS][WINDOW];
@@ -397,7 +404,6 @@ package btp_ref_pkg;
       number = num;
       pointer = ptr;
       bank = 0;
-      bank_care = 1;
       warm_flag = 0;
       sat_flag = 0;
       sat_unsure = 0;
@@ -438,6 +444,7 @@ package btp_ref_pkg;
     longint unsigned done;
     logic [7:0]      old_value;
     bit              old_known;
+    bit              cut;
   } lut_write_t;
 
   // ---------------------------------------------------------------------------
@@ -462,6 +469,7 @@ package btp_ref_pkg;
     int unsigned bcr_offset;
     bit bank;
     bit swap_pending;
+    longint unsigned swap_access;
     longint unsigned last_preset_low;
 
     // Memories
@@ -499,11 +507,11 @@ package btp_ref_pkg;
     longint unsigned relock_state_at;
 
     // Status and counters
-    btp_ref_tracked st_locked;
+    btp_raw_timeline st_locked;
     btp_ref_tracked st_resync;
-    btp_ref_tracked st_bank;
+    btp_raw_timeline st_bank;
     btp_ref_tracked st_swap;
-    btp_ref_tracked st_xing;
+    btp_raw_timeline st_xing;
     btp_ref_sticky fl_misaligned;
     btp_ref_sticky fl_input_error;
     btp_ref_sticky fl_cmd_error;
@@ -577,6 +585,7 @@ package btp_ref_pkg;
       st_locked = new(0);
       st_resync = new(0);
       st_bank = new(0);
+      swap_access = 0;
       st_swap = new(0);
       st_xing = new(0);
       fl_misaligned = new();
@@ -665,7 +674,7 @@ package btp_ref_pkg;
       play_loop = 0;
       bank = 0;
       swap_pending = 0;
-      st_bank.set(cycle, 0);
+      st_bank.set(cycle + 1, 0);
       st_swap.set(cycle, 0);
     endfunction
 
@@ -673,9 +682,9 @@ package btp_ref_pkg;
       locked = 0;
       resync_pending = 0;
       xing_num = 0;
-      st_locked.set(cycle, 0);
+      st_locked.set(cycle + 1, 0);
       st_resync.set(cycle, 0);
-      st_xing.set(cycle, 0);
+      st_xing.set(cycle + 1, 0);
       fl_misaligned.add(cycle + 1, 0);
       fl_input_error.add(cycle + 1, 0);
       fl_cmd_error.add(cycle + 1, 0);
@@ -857,7 +866,7 @@ package btp_ref_pkg;
           test_mem[d.index][d.bank][d.tap] = apb_open_wdata;
         end
         REG_LUT:
-        lut_store(d, apb_open_wdata, first, cuts.left_end[btp_raw_model_pkg::MEM_LUT], started);
+        lut_store(d, apb_open_wdata, first, cuts.left_end[btp_raw_model_pkg::MEM_LUT], started, 1);
         default: ;
       endcase
     endfunction
@@ -1053,7 +1062,7 @@ package btp_ref_pkg;
           lock_now = 1;
           phase = 0;
           start = 1;
-          st_locked.set(cycle, 1);
+          st_locked.set(cycle + STATUS_LEAD, 1);
         end
       end else begin
         phase = old_phase;
@@ -1140,7 +1149,7 @@ package btp_ref_pkg;
         xing_num = number;
         raw_facts.start = 1;
         raw_facts.number = number;
-        st_xing.set(cycle, number);
+        st_xing.set(cycle + STATUS_LEAD, number);
         xing_count++;
         x = new(cycle, number, xing_count % DELAY_XINGS);
         play_crossing(cycle, x);
@@ -1206,17 +1215,17 @@ package btp_ref_pkg;
       if (age == X_FRAME - 1 && !x.frame_dropped) build_frame(x);
     endfunction
 
+    // A swap requested at or before T(n) + 3 applies to crossing n. An APB
+    // reset up to T(n) + 4 has already made bank 0 active and dropped the
+    // request.
     local function void take_bank(longint unsigned cycle, btp_ref_xing x);
-      if (swap_pending) begin
+      if (swap_pending && swap_access <= x.t0 + SWAP_LEAD) begin
         bank = !bank;
         swap_pending = 0;
-        st_bank.set(cycle, bank);
+        st_bank.set(x.t0 + X_BANK_ACTIVE, bank);
         st_swap.set(cycle, 0);
       end
       x.bank = bank;
-      // An APB reset right at the capture point leaves the header bank open.
-      if (seen_apb_reset && cycle >= last_preset_low && cycle - last_preset_low <= 2)
-        x.bank_care = 0;
     endfunction
 
     local function void take_beat(btp_ref_xing x, int unsigned beat, btp_port_sample_t in);
@@ -1364,20 +1373,21 @@ package btp_ref_pkg;
         x.energy[c] = lut[c][a];
         x.energy_care[c] = lut_known[c][a];
 
-        // A write that meets the chain read in this crossing gives either value
+        // The read is evaluated at T(n) + 14 + s, so a write whose pready is
+        // in this cycle came too late and the energy takes the old value. A
+        // write cut by presetn may land until the end of its access.
         if (lut_writes.exists(key)) begin
           foreach (lut_writes[key][i]) begin
-            if (lut_writes[key][i].done + 4 >= cycle &&
-                (!lut_writes[key][i].old_known || lut_writes[key][i].old_value !== lut[c][a]))
+            lut_write_t record;
+            record = lut_writes[key][i];
+            if (!record.cut && record.done == cycle) begin
+              x.energy[c] = record.old_value;
+              x.energy_care[c] = record.old_known;
+            end else if (record.cut && record.done >= cycle &&
+                         (!record.old_known || record.old_value !== lut[c][a])) begin
               x.energy_care[c] = 0;
+            end
           end
-        end
-        if (apb_open && apb_open_write) begin
-          reg_decode_t d;
-          d = decode_address(apb_open_addr);
-          if (d.kind == REG_LUT && d.index == c && d.tap == a / LUT_WORD_ENTRIES &&
-              apb_open_wdata[8*(a%LUT_WORD_ENTRIES)+:8] !== lut[c][a])
-            x.energy_care[c] = 0;
         end
       end
     endfunction
@@ -1423,7 +1433,6 @@ package btp_ref_pkg;
             header[17:16] = 2'(l);
             header[H_PLAYBACK] = x.played;
             header[9] = x.bank;
-            header_care[9] = x.bank_care;
             header[8] = x.warm_flag;
             header[7] = x.sat_flag;
             if (x.sat_unsure && !x.sat_flag) header_care[7] = 0;
@@ -1644,21 +1653,18 @@ package btp_ref_pkg;
         end
         REG_XING_NUM: begin
           expected_error = in.apb_write;
-          st_xing.candidates(cycle, tracked);
-          if (tracked.size() > 1) care[XING_W-1:0] = '0;
-          expected = tracked[0];
+          if (st_xing.steady(cycle, cycle, value)) expected = 32'(value);
+          else care = '0;
         end
         REG_STATUS: begin
           logic flag;
-          st_locked.candidates(cycle, tracked);
-          expected[ST_LOCKED] = tracked[0][0];
-          if (tracked.size() > 1) care[ST_LOCKED] = 0;
+          if (st_locked.steady(cycle, cycle, value)) expected[ST_LOCKED] = 1'(value);
+          else care[ST_LOCKED] = 0;
           st_resync.candidates(cycle, tracked);
           expected[ST_RESYNC] = tracked[0][0];
           if (tracked.size() > 1) care[ST_RESYNC] = 0;
-          st_bank.candidates(cycle, tracked);
-          expected[ST_BANK] = tracked[0][0];
-          if (tracked.size() > 1) care[ST_BANK] = 0;
+          if (st_bank.steady(cycle, cycle, value)) expected[ST_BANK] = 1'(value);
+          else care[ST_BANK] = 0;
           st_swap.candidates(cycle, tracked);
           expected[ST_SWAP] = tracked[0][0];
           if (tracked.size() > 1) care[ST_SWAP] = 0;
@@ -1845,6 +1851,7 @@ package btp_ref_pkg;
         REG_BANK_SWAP: begin
           if (w[0] && !swap_pending) begin
             swap_pending = 1;
+            swap_access  = cycle;
             st_swap.set(cycle, 1);
           end
         end
@@ -1884,7 +1891,7 @@ package btp_ref_pkg;
           if (!error_known && old_value !== w) test_known[d.index][d.bank][d.tap] = 0;
           else if (error_known) test_known[d.index][d.bank][d.tap] = 1;
         end
-        REG_LUT: lut_store(d, w, first, cycle, error_known);
+        REG_LUT: lut_store(d, w, first, cycle, error_known, 0);
         default: ;
       endcase
     endfunction
@@ -1893,7 +1900,7 @@ package btp_ref_pkg;
     // chain reads that meet it. When `certain` is clear each entry holds its
     // old or its new value.
     local function void lut_store(reg_decode_t d, logic [31:0] w, longint unsigned first,
-                                  longint unsigned done, bit certain);
+                                  longint unsigned done, bit certain, bit cut);
       for (int i = 0; i < LUT_WORD_ENTRIES; i++) begin
         int unsigned entry;
         lut_write_t  record;
@@ -1902,6 +1909,7 @@ package btp_ref_pkg;
         record.done = done;
         record.old_value = lut[d.index][entry];
         record.old_known = lut_known[d.index][entry];
+        record.cut = cut;
         lut_writes[d.index*LUT_DEPTH+entry].push_back(record);
         lut[d.index][entry] = w[8*i+:8];
         lut_known[d.index][entry] = certain || (record.old_known && record.old_value === w[8*i+:8]);

@@ -238,6 +238,11 @@ endtask
 `include "btp_test_raw_map.svh"
 `include "btp_test_raw_freeze_edges.svh"
 `include "btp_test_soak.svh"
+`include "btp_test_resync_header.svh"
+`include "btp_test_playback_rst_pulse.svh"
+`include "btp_test_raw_read_freeze.svh"
+`include "btp_test_presetn_bank.svh"
+`include "btp_test_raw_freeze_corners.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -286,7 +291,12 @@ string test_names[$] = '{
     "reset_state",
     "raw_map",
     "raw_freeze_edges",
-    "soak"
+    "soak",
+    "resync_header",
+    "playback_rst_pulse",
+    "raw_read_freeze",
+    "presetn_bank",
+    "raw_freeze_corners"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -341,6 +351,11 @@ task automatic run_test(string name);
     "raw_map":     fork test_raw_map(); join
     "raw_freeze_edges": fork test_raw_freeze_edges(); join
     "soak":        fork test_soak(); join
+    "resync_header": fork test_resync_header(); join
+    "playback_rst_pulse": fork test_playback_rst_pulse(); join
+    "raw_read_freeze": fork test_raw_read_freeze(); join
+    "presetn_bank": fork test_presetn_bank(); join
+    "raw_freeze_corners": fork test_raw_freeze_corners(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
