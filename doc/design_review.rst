@@ -481,7 +481,8 @@ that its failures led to, found the cases of the following table.
        on ``btp_mem_if``, and the read completes with PSLVERR. The control
        checker checks that data comes only from a frozen history and a
        refusal only from a recording one.
-     - ``raw_read_freeze`` (being written), the two bound checkers
+     - ``raw_read_freeze`` and ``soak`` in both builds, the two bound
+       checkers
    * - 41
      - An event whose header slot the framer took in the cycle after an
        accepted resync was still sent, because the readout sees the resync
@@ -492,7 +493,7 @@ that its failures led to, found the cases of the following table.
        event in transmission. The specification now gives the cycle that
        decides whether a header slot was sent (``frame_start`` at or before
        ``c + 3``), as the model already applied it.
-     - ``resync_header`` (being written), ``a_resync_offers_no_header``
+     - ``resync_header`` in both builds, ``a_resync_offers_no_header``
    * - 42
      - ``rst_n`` low for one cycle while playback was armed or running failed
        ``a_armed_falls``, ``a_running_falls`` and ``a_played_per_xing`` in the
@@ -502,7 +503,7 @@ that its failures led to, found the cases of the following table.
      - The three rules skip the cycle after a core reset, and
        ``a_reset_clears_run`` checks in that cycle that the run, the arming
        and the played bit are clear.
-     - ``playback_rst_pulse`` (being written)
+     - ``playback_rst_pulse`` in both builds
    * - 43
      - Mutant 23 made the drain read the unused second word of each group for
        ``N`` = 4, so some data slots left one frame later with the same content
@@ -513,4 +514,39 @@ that its failures led to, found the cases of the following table.
        and the first data slot of an event that finds the readout idle are
        ready. The mutant delays the first data slot by one cycle, past the
        frame of the header in the small build.
-     - Not yet run: the model does not yet apply the rule
+     - The model checks both ready cycles in every test. ``make mutants``
+       (mutant 23 against ``readout_unit``, ``raw_basic`` and ``raw_queue``)
+   * - 44
+     - With ``presetn`` low from ``T(n) + 4`` the frame of crossing ``n``
+       carried ``BANK`` 0 where the model expected the bank held before the
+       reset. The specification did not give the cycle in which ``presetn``
+       takes the bank, and the design and the model had each chosen one.
+     - Moderate
+     - The specification gives it. Crossing ``n`` takes the bank active in
+       ``T(n) + 5``, and ``presetn`` low in cycle ``c`` makes bank 0 active
+       from ``c + 1``, as the RTL already did. The model follows.
+     - ``presetn_bank`` (``presetn`` swept across the bank capture) and
+       ``soak`` in both builds
+
+The layout attempts of the FIR feed found the case of the following table.
+
+.. list-table:: Review of the FIR feed layout
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 45
+     - The FIR feed takes both coefficient banks of every channel, 12,738
+       pins in the large build. On a die sized for its pins (360 um) its
+       cells covered 5 % of the core, and global placement did not converge
+       in two attempts.
+     - Moderate
+     - The feed is laid out at the small build's size (16 channels, 3,384
+       pins on a 90 um die), which the requirements allow for a unit past
+       40,000 cells. The large feed keeps its synthesized figures in the
+       routed power table.
+     - ``make pnr PNR_UNIT=fir_feed`` (small build)
