@@ -70,6 +70,7 @@ Icarus Verilog.
 | `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
+| `make -C syn synth-unit-<unit>` | One layout unit through the flow's synthesis, then OpenSTA at the slow and fast corners before placement |
 | `make -C syn pnr-size` | The generic-cell count of each layout unit in Yosys alone, without the OpenROAD flow |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset and that no macro is clocked without `ce_in` |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
@@ -120,14 +121,14 @@ The figures below were measured with the make target named in each row.
 | Cover points of the test plan | every point hit | 78 of 78 (large), 73 of 73 (small) | `make coverage` |
 | Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 66 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 26 of 30 killed, 1 proved equivalent with eqy, 2 waived as equivalent, 1 listed below | `make mutants` |
-| Setup slack before placement, data pins, large build, 440 MHz | not negative | +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
-| Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner (see known issues) | `make synth` |
+| Setup slack before placement, data pins, large build, 440 MHz | not negative | On the RTL before the macro pin latches, the peak read-ahead and the history-read and resync fixes: +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
+| Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner, on the RTL before the macro pin latches (see known issues). The large build was not synthesized again after them | `make synth` |
 | Cells and macros, large build after synthesis | | 569,349 cells and 43 fakeram macros (control 288,832 with its 64 configuration tiles, FIR 137,179, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,604 with 17, framer 15,492, top level 168) | `make synth` |
-| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the current RTL, with one x4 clock gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
-| Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the current RTL passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large netlist of the current RTL passes in the same way: 319 cycles, 43 of 43 macros counted, no edge without `ce_in`, 31 edges in reset to an unknown level | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
-| Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 24 min of wall-clock time and at most 3.7 GB (3,734,832 kB resident) on a shared machine | `make netlist-test NETLIST_BUILD=small` |
-| Setup slack before placement, data pins, small build, 440 MHz | not negative | +395.3 ps at the slow corner, a clock-gating check at the enable of the raw-history macro gates (x4 cells), on the path from the readout copy engine (`u_readout.u_copy/copy_q`) through the raw-history chip enable. Hold is +12.6 ps at the slow corner and -22.3 ps at the fast corner (the same raw-history write-data path as in the large build) | `make synth BTP_BUILD=small` |
-| Cells and macros, small build after synthesis | | 182,628 cells and 33 fakeram macros (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
+| Tests with `BTP_ASAP7`, on the macro models | pass | `smoke`, `raw_freeze`, `playback` and `numpy` pass in both builds on the RTL with the macro pin latches and the peak read-ahead, before the history-read, resync and re-lock fixes, with one x4 clock gate and one latch gate per macro, `ce_in` following the access and the LUT on `fakeram7_2048x39` macros. Latency is 33 cycles in every frame. The large build checked 14,976 energies in `smoke`, 40,512 in `numpy`, 613,824 in `raw_freeze` and 103,488 in `playback`, and the small build 2,528, 6,784, 48,032 and 14,592 | `make test-asap7` |
+| Netlist from unknown state in Icarus, large and small builds | every control output known after reset, no macro clocked without `ce_in` | The small netlist of the RTL with the macro pin latches, before the peak read-ahead and the history-read and resync fixes, passes: 319 cycles checked, 20 of them in reset, every control output known after reset, 33 of 33 macros counted, no edge without `ce_in`. In reset, 21 macros (raw history, spy, LUT and derandomizer) see their gated clock go from 0 to unknown while the chip enable that drives both the gate and `ce_in` is unknown, and these edges are counted apart (test plan, section Macro clocks). The large netlist of the RTL before the latches passed in the same way: 319 cycles, 43 of 43 macros counted, no edge without `ce_in`, 31 edges in reset to an unknown level | `make netlist-x NETLIST_X_BUILD=small`, `make netlist-x` (large) |
+| Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the RTL before this release's changes (macro pin latches, peak read-ahead, history-read and resync fixes), `smoke` and `tmr` pass: 79 and 214 crossings, 2,528 and 6,848 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,102 in `smoke`, 2,414 in `tmr`), none without `ce_in`. The Verilator build took 24 min of wall-clock time and at most 3.7 GB (3,734,832 kB resident) on a shared machine | `make netlist-test NETLIST_BUILD=small` |
+| Setup and hold slack before placement, data pins, small build, 440 MHz | not negative | On the RTL with the macro pin latches, before the peak read-ahead and the history-read and resync fixes: setup +548.0 ps at the slow corner past the latches (a derandomizer `ce_in`, from `u_control/u_timer/resync_q`) and +1,026.4 ps at the fast corner. A latch that borrows shows zero slack at its input, so the report gives the endpoints past the latches and the latch inputs apart (the latches borrow at most 463.1 ps of the 1,104.8 ps allowed). Hold +12.6 ps at the slow corner and +16.7 ps at the fast corner, where it was -22.3 ps before the latches. Hold into the macro pins +1,136.9 ps (slow) and +1,097.5 ps (fast), into the latch inputs +71.5 and +23.1 ps | `make synth BTP_BUILD=small` |
+| Cells and macros, small build after synthesis | | 183,788 cells and 33 fakeram macros with the macro pin latches (1,609 `DLLx1` latches). Before them 182,628 cells (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
 | Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
 | Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
 | Dynamic power with channels 16 to 63 masked, with the routed units | below 40 % of all enabled, on the routed netlist | 36.4 % (14.98 mW masked, 41.19 mW enabled), with 9 of the 14 layout units routed: the 12 FIR engines, the 8 ingress lanes, the ingress front, the 64 configuration tiles, the APB slave, the global registers, the memory windows, the status registers and the crossing timer. Each of their instances was replayed at its ports on its unit's routed netlist, with every known output compared in every cycle (90 replays for each of the three masks, all passed, after the RTL power test passed), and read into OpenSTA with its extracted parasitics, 100 % of flop outputs annotated. Framer, history, readout, peak and the FIR feed (26.0 mW of the enabled figure) are counted from the synthesized-netlist figures of the power row above. A routed unit includes its own clock tree (the 64 tiles take 0.556 mW, against 0.064 mW synthesized), and the clock distribution between units is in no figure. The scattered mask gives 68.7 %, for information | `make power-routed` |
