@@ -555,6 +555,10 @@ the first crossing recorded since ``rst_n`` or the last unfreeze, held at
 most 255 crossings behind ``last_seq`` because older crossings have left the
 ring, and
 ``any_recorded`` tells that ``first_seq`` and ``last_seq`` are valid.
+The crossing number for ``RAW_POS`` is registered with each beat, because a
+re-lock right after the last beat has the timer on the next crossing when
+that beat is written. For the same reason beat 0 of the re-locking crossing
+can arrive in the cycle in which a freeze stops, and it is not captured.
 
 The map write of beat 0 loads the whole row of its position, with the bits of
 the other beats cleared. A crossing that a re-lock cuts after beat ``k``

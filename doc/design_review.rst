@@ -514,3 +514,17 @@ that its failures led to, found the cases of the following table.
        ready. The mutant delays the first data slot by one cycle, past the
        frame of the header in the small build.
      - Not yet run: the model does not yet apply the rule
+   * - 44
+     - A re-locking strobe at exactly ``T(n) + BEATS``, when crossing n has
+       all its beats, was handled as if it cut n. The raw history took the
+       crossing number of ``RAW_POS`` in the cycle of the last write, when the
+       timer already showed the re-locking crossing, so ``RAW_POS`` named that
+       crossing at the position of n. A freeze stopping after n decided the
+       stop in the cycle in which beat 0 of the re-locking crossing was
+       captured, so that beat was written into the frozen history
+       (``a_no_raw_write_frozen``).
+     - Serious
+     - The crossing number is registered with each beat and taken from there
+       when the crossing is recorded. A beat is not captured in the cycle of
+       the stop.
+     - ``soak``, small seed 9 with ``+soak_no_unfreeze_reads``

@@ -104,10 +104,13 @@ module btp_raw_history
   // Recording restarts with beat 0 of the first crossing after the copies. A
   // request that finds no event waiting can start the crossing whose phase 0
   // it meets.
+  //
+  // A re-lock right after the last beat brings beat 0 of the next crossing
+  // in the cycle of the stop, so that beat is held back by stop_now as well.
   assign unfreeze_request = unfreeze && frozen_q && !unfreeze_pending_q;
   assign resume_early     = unfreeze_request && copies_idle_q;
   assign start_now        = xing_start && (resume_q || resume_early);
-  assign record_now       = !frozen_q || start_now;
+  assign record_now       = (!frozen_q && !stop_now) || start_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,6 +165,7 @@ module btp_raw_history
   logic                  write_last_q;
   logic [BEAT_SEL_W-1:0] write_beat_q;
   logic [XING_SEQ_W-1:0] write_seq_q;
+  logic [    XING_W-1:0] write_xing_q;
   logic                  data_clk;
   logic [    BEAT_W-1:0] write_data_q;
 
@@ -174,6 +178,7 @@ module btp_raw_history
       write_last_q <= 1'b0;
       write_beat_q <= '0;
       write_seq_q  <= '0;
+      write_xing_q <= '0;
     end else begin
       write_q <= capture;
       skip_q  <= beat_valid && !beat_enabled && record_now;
@@ -181,6 +186,7 @@ module btp_raw_history
         write_last_q <= (beat == BEAT_IDX_W'(LAST_BEAT));
         write_beat_q <= beat[BEAT_SEL_W-1:0];
         write_seq_q  <= current_seq;
+        write_xing_q <= xing_num;
       end
     end
   end
@@ -223,7 +229,7 @@ module btp_raw_history
     end else if (recorded) begin
       last_seq_q     <= write_seq_q;
       any_recorded_q <= 1'b1;
-      pos_xing_q     <= xing_num;
+      pos_xing_q     <= write_xing_q;
       if (!any_recorded_q) begin
         first_seq_q <= write_seq_q;
       end else if (ring_full) begin
