@@ -632,15 +632,18 @@ free. If capture has restarted by then, ``frozen_q`` is low and the read is
 refused in that cycle instead, with the acknowledge at the same time as for a
 read.
 
-The ring position of a crossing is taken from ``hist.current_seq`` when its
-schedule cycle 0 arrives, in phase 2 of the next crossing, less one. A
-re-locking strobe 12 or 13 cycles after ``T(n)`` has already started the
-crossing after ``n + 1`` by then, and the input register shows phase 0 or 1,
-so in those phases the history subtracts two.
+The ring position of a crossing is taken from ``hist.current_seq`` at the FIR
+start of its schedule (phase 4) and held in one of two slots until schedule
+cycle 0 arrives, 9 cycles later. The slot index is delayed beside the
+schedule. Re-locks in between can start one or more crossings, so the position
+cannot be derived from the sequence number on arrival. Two FIR starts are at
+least five cycles apart, so two slots are enough.
 
 A re-lock cuts the FIR schedule of a crossing, so the cycle after one of its
-words other than the last comes without ``active``. That cycle is the one of
-``timing.relock``. ``map_cut`` is ``map_write`` with ``slot_sched_q`` below the
+words other than the last comes without ``active``. That cycle comes 9 cycles
+after the re-locking phase 0. It is the cycle of ``timing.relock`` unless a
+second re-lock follows within the crossing, because the timer then gives one
+pulse for both. ``map_cut`` is ``map_write`` with ``slot_sched_q`` below the
 last schedule cycle and ``active`` low, and it clears the whole map row at
 ``slot_pos_q``, so the position of the cut crossing reads as zero. The words
 already written stay in the RAM unmapped. The clear needs no register and no

@@ -528,3 +528,24 @@ that its failures led to, found the cases of the following table.
        when the crossing is recorded. A beat is not captured in the cycle of
        the stop.
      - ``soak``, small seed 9 with ``+soak_no_unfreeze_reads``
+   * - 45
+     - ``a_spy_start_crossing`` failed when two re-locks came between the FIR
+       start of a schedule and its arrival in the spy history. The spy history
+       derived the sequence number of the schedule from the current sequence
+       and the phase, which holds for one re-lock only, so words of a cut
+       crossing could go to another ring position.
+     - Moderate
+     - The sequence number is taken at the FIR start and carried in two
+       slots, with the slot index delayed beside the schedule.
+     - ``soak``, not reproduced on small seeds 1 to 12
+   * - 46
+     - ``a_spy_capture_to_last`` failed when two re-locks came 2 to 9 cycles
+       apart, with no port differing from the model. The timer gives a single
+       ``timing.relock`` pulse for two re-locks less than a crossing apart,
+       which is all the warm-up needs, and the checker required that pulse in
+       the cycle of every cut.
+     - Minor
+     - The checker was wrong. It now requires a re-locking phase jump exactly
+       9 cycles before the cut, which is the specified cut and a stricter
+       check than the pulse.
+     - ``soak``, small seed 5 with ``+soak_no_unfreeze_reads``

@@ -102,6 +102,7 @@ module btp_history
       .clk         (clk),
       .rst_n       (rst_n),
       .xing_start  (xing_start),
+      .locked      (timing.locked),
       .phase       (timing.phase),
       .current_seq (current_seq),
       .xing_num    (timing.xing_num),

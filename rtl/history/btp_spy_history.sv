@@ -8,6 +8,7 @@ module btp_spy_history
     input logic                  clk,
     input logic                  rst_n,
     input logic                  xing_start,
+    input logic                  locked,
     input logic [   PHASE_W-1:0] phase,
     input logic [XING_SEQ_W-1:0] current_seq,
     input logic [    XING_W-1:0] xing_num,
@@ -47,9 +48,8 @@ module btp_spy_history
   localparam int unsigned XING_TAGS = 4;
   localparam int unsigned XING_TAG_W = $clog2(XING_TAGS);
 
-  // Schedule cycle 0 of crossing n is written in phase WRITE_PHASE of crossing n + WRITE_LAG
-  localparam int unsigned WRITE_LAG = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) / PHASES;
-  localparam int unsigned WRITE_PHASE = (X_FIR_OUT0 + PEAK_PIPE - TIMER_OFFSET) % PHASES;
+  // Schedule cycle 0 reaches this unit START_LAG cycles after its FIR start
+  localparam int unsigned START_LAG = X_FIR_OUT0 + PEAK_PIPE - X_SCHED0;
 
   typedef struct packed {
     logic [SPY_W-1:0]    odd;
@@ -131,21 +131,42 @@ module btp_spy_history
   // ---------------------------------------------------------------------------
   // The position advances at every schedule cycle 0, frozen or not, so the
   // ring position is the sequence number modulo SPY_XINGS.
-  logic                  sched_start;
-  logic [XING_SEQ_W-1:0] start_lag;
-  logic [XING_SEQ_W-1:0] start_seq;
-  logic [SPY_ADDR_W-1:0] start_base;
-  logic [XING_SEQ_W-1:0] write_seq_q;
-  logic [SPY_ADDR_W-1:0] base_q;
+  logic                                  fir_start;
+  logic                                  sched_start;
+  logic [XING_SEQ_W-1:0]                 start_seq;
+  logic [SPY_ADDR_W-1:0]                 start_base;
+  logic [XING_SEQ_W-1:0]                 write_seq_q;
+  logic [SPY_ADDR_W-1:0]                 base_q;
 
-  // A re-lock 12 or 13 cycles after T(n) starts the crossing after n + 1
-  // before schedule cycle 0 of n arrives. The input register then shows an
-  // earlier phase, and the lag is one crossing more.
+  // Schedules in flight
+  // Re-locks between the FIR start of a schedule and its arrival here can
+  // start any number of crossings, so the sequence number is taken at the FIR
+  // start and carried along. Starts are at least five cycles apart, so two
+  // slots cover every schedule in flight. The slot index travels with the
+  // start to keep the two ends in step.
+  logic [           1:0][XING_SEQ_W-1:0] flight_seq_q;
+  logic                                  flight_slot_q;
+  logic [ START_LAG-1:0]                 flight_index_q;
+
+  assign fir_start = locked && (phase == PHASE_W'(SCHED_PHASE0));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flight_seq_q   <= '0;
+      flight_slot_q  <= 1'b0;
+      flight_index_q <= '0;
+    end else begin
+      flight_index_q <= {flight_index_q[START_LAG-2:0], flight_slot_q};
+      if (fir_start) begin
+        flight_seq_q[flight_slot_q] <= current_seq;
+        flight_slot_q               <= !flight_slot_q;
+      end
+    end
+  end
+
   assign sched_start = active && (sched == '0);
-  assign start_lag   = (phase < PHASE_W'(WRITE_PHASE)) ? XING_SEQ_W'(WRITE_LAG + 1) :
-      XING_SEQ_W'(WRITE_LAG);
-  assign start_seq = current_seq - start_lag;
-  assign start_base = word_base(start_seq[SPY_POS_W-1:0]);
+  assign start_seq   = flight_seq_q[flight_index_q[START_LAG-1]];
+  assign start_base  = word_base(start_seq[SPY_POS_W-1:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

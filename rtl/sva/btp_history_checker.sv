@@ -14,7 +14,6 @@ module btp_history_checker
     input logic                             rst_n,
     input logic                             timing_locked,
     input logic [   PHASE_W-1:0]            timing_phase,
-    input logic                             timing_relock,
     input logic                             read_req,
     input logic                             read_valid,
     input logic [XING_SEQ_W-1:0]            current_seq,
@@ -137,20 +136,38 @@ module btp_history_checker
   assert property (spy_write |-> !spy_frozen);
 
   // Capture starts at schedule cycle 0 and runs to the last one, so a freeze
-  // or an unfreeze never splits a crossing. Only a re-lock cuts one, in the
-  // cycle of timing.relock, which is the first cycle without the cut
-  // crossing's next word.
-  logic               spy_capture_q;
-  logic [SCHED_W-1:0] spy_sched_q;
-  logic               spy_cut;
+  // or an unfreeze never splits a crossing. Only a re-lock cuts one. The
+  // first word missing is the one the FIR engines would have started in the
+  // cycle of the re-locking phase 0, so it is due here SPY_CUT_LAG cycles
+  // later. The re-lock is taken from the phase jump rather than from
+  // timing.relock, which gives one pulse for two re-locks less than a
+  // crossing apart.
+  localparam int unsigned SPY_CUT_LAG = X_FIR_OUT0 + PEAK_PIPE - X_SCHED0;
+
+  logic                   spy_capture_q;
+  logic [    SCHED_W-1:0] spy_sched_q;
+  logic                   spy_cut;
+  logic                   timing_locked_q;
+  logic [    PHASE_W-1:0] timing_phase_q;
+  logic                   phase_jump;
+  logic [SPY_CUT_LAG-1:0] phase_jump_q;
+
+  assign phase_jump = timing_locked_q && timing_locked
+      && (timing_phase != ((timing_phase_q == PHASE_W'(PHASES - 1)) ? '0 : timing_phase_q + 1'b1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      spy_capture_q <= 1'b0;
-      spy_sched_q   <= '0;
+      spy_capture_q   <= 1'b0;
+      spy_sched_q     <= '0;
+      timing_locked_q <= 1'b0;
+      timing_phase_q  <= '0;
+      phase_jump_q    <= '0;
     end else begin
-      spy_capture_q <= spy_capture;
-      spy_sched_q   <= spy_sched;
+      spy_capture_q   <= spy_capture;
+      spy_sched_q     <= spy_sched;
+      timing_locked_q <= timing_locked;
+      timing_phase_q  <= timing_phase;
+      phase_jump_q    <= {phase_jump_q[SPY_CUT_LAG-2:0], phase_jump};
     end
   end
 
@@ -162,7 +179,7 @@ module btp_history_checker
       && !(spy_capture && (spy_sched == spy_sched_q + 1'b1));
 
   a_spy_capture_to_last :
-  assert property (spy_cut |-> timing_relock && !spy_active);
+  assert property (spy_cut |-> phase_jump_q[SPY_CUT_LAG-1] && !spy_active);
 
   // Cut crossings
   // The position of a cut crossing reads as zero until a later crossing
@@ -424,7 +441,6 @@ bind btp_history btp_history_checker u_checker (
     .rst_n          (rst_n),
     .timing_locked  (timing.locked),
     .timing_phase   (timing.phase),
-    .timing_relock  (timing.relock),
     .read_req       (hist.read_req),
     .read_valid     (hist.read_valid),
     .current_seq    (hist.current_seq),
