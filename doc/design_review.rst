@@ -549,3 +549,16 @@ that its failures led to, found the cases of the following table.
        9 cycles before the cut, which is the specified cut and a stricter
        check than the pulse.
      - ``soak``, small seed 5 with ``+soak_no_unfreeze_reads``
+   * - 47
+     - A strobe in the cycle of an accepted resync, while an earlier resync
+       was pending, did not re-lock the timer. The re-lock came only with the
+       next strobe, so the frame of a crossing before the first re-locking
+       crossing was still sent.
+     - Serious
+     - The strobe re-checks the pending resync, and the new resync stays
+       pending for the next strobe, as the model applies it. The
+       specification (section Resync) now states both. The control checker
+       checks the re-lock also with a new resync in the same cycle.
+     - ``soak``, not reproduced on small seeds 1 to 12. The ``relock`` task
+       of ``make formal`` fails, because its reference timer still applies
+       the old rule.

@@ -218,8 +218,9 @@ Resync
 
 An accepted resync makes the timer re-check the next strobe. From the cycle
 after the resync until that strobe, no input error is detected. A strobe in the
-same cycle as the resync belongs to the old timing. The next strobe then acts as
-follows.
+same cycle as the resync belongs to the old timing. It ends a resync that was
+already pending, and the new resync re-checks the strobe after it. The next
+strobe then acts as follows.
 
 * A strobe at phase 0 ends the pending resync and changes nothing else.
 * A strobe at another phase, in cycle ``t``, re-locks the timer. Cycle ``t``

@@ -166,8 +166,9 @@ module btp_xing_timer
   assign locked_now = rst_n && (locked_q || strobe_q);
   assign lock_now   = rst_n && !locked_q && strobe_q;
 
-  // A strobe in the cycle of an accepted resync belongs to the old timing
-  assign recheck    = rst_n && locked_q && resync_pending_q && strobe_q && !resync_accept;
+  // A strobe in the cycle of an accepted resync belongs to the old timing. It
+  // still ends a resync pending from before, and the new one stays pending.
+  assign recheck    = rst_n && locked_q && resync_pending_q && strobe_q;
   assign relock_now = recheck && (phase_q != '0);
 
   assign phase_now  = (lock_now || relock_now) ? '0 : phase_q;
@@ -387,16 +388,12 @@ module btp_xing_timer
   // Lock and phase of the next cycle, from the inputs now at the ports, so that
   // ingress can gate a beat in the cycle it arrives. rst_n is taken as high in
   // both cycles. These repeat the lock and re-check terms above one cycle early.
-  logic               port_multiple;
-  logic               port_resync_accept;
   logic               port_recheck;
   logic               port_restart;
   logic [PHASE_W-1:0] phase_step;
 
-  assign next_locked = locked_now || adc_strobe;
-  assign port_multiple = several(cmd_bcr, cmd_l1a, cmd_test_pulse, cmd_resync);
-  assign port_resync_accept = next_locked && cmd_resync && !port_multiple;
-  assign port_recheck = locked_now && resync_pending_next && adc_strobe && !port_resync_accept;
+  assign next_locked  = locked_now || adc_strobe;
+  assign port_recheck = locked_now && resync_pending_next && adc_strobe;
 
   always_comb begin
     phase_step = phase_q;

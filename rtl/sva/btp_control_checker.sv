@@ -619,7 +619,7 @@ module btp_control_checker
   // Re-lock
   // ---------------------------------------------------------------------------
   // The first strobe after an accepted resync is phase 0, whatever the phase
-  // before it, unless it comes with a new resync.
+  // before it, even when it comes with a new resync, which then stays pending.
   logic locked_q;
   logic strobe_q;
 
@@ -630,7 +630,7 @@ module btp_control_checker
 
   a_resync_relock :
   assert property (@(posedge clk) disable iff (!rst_n)
-    locked_q && resync_pending && strobe_q && !resync |-> locked && (phase == '0));
+    locked_q && resync_pending && strobe_q |-> locked && (phase == '0));
 
   a_resync_relock_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
