@@ -527,7 +527,8 @@ that its failures led to, found the cases of the following table.
      - The crossing number is registered with each beat and taken from there
        when the crossing is recorded. A beat is not captured in the cycle of
        the stop.
-     - ``soak``, small seed 9 with ``+soak_no_unfreeze_reads``
+     - ``soak``, small seed 9 with ``+soak_no_unfreeze_reads``, and large
+       seeds 3 to 6 with ``+soak_no_unfreeze_reads +soak_no_spy_edge_reads``
    * - 45
      - ``a_spy_start_crossing`` failed when two re-locks came between the FIR
        start of a schedule and its arrival in the spy history. The spy history
