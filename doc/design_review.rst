@@ -528,6 +528,54 @@ that its failures led to, found the cases of the following table.
      - ``presetn_bank`` (``presetn`` swept across the bank capture) and
        ``soak`` in both builds
 
+   * - 45
+     - A re-locking strobe at exactly ``T(n) + BEATS``, when crossing n has
+       all its beats, was handled as if it cut n. The raw history took the
+       crossing number of ``RAW_POS`` in the cycle of the last write, when the
+       timer already showed the re-locking crossing, so ``RAW_POS`` named that
+       crossing at the position of n. A freeze stopping after n decided the
+       stop in the cycle in which beat 0 of the re-locking crossing was
+       captured, so that beat was written into the frozen history
+       (``a_no_raw_write_frozen``).
+     - Serious
+     - The crossing number is registered with each beat and taken from there
+       when the crossing is recorded. A beat is not captured in the cycle of
+       the stop.
+     - ``soak``, small seed 9 with ``+soak_no_unfreeze_reads``, and large
+       seeds 3 to 6 with ``+soak_no_unfreeze_reads +soak_no_spy_edge_reads``
+   * - 46
+     - ``a_spy_start_crossing`` failed when two re-locks came between the FIR
+       start of a schedule and its arrival in the spy history. The spy history
+       derived the sequence number of the schedule from the current sequence
+       and the phase, which holds for one re-lock only, so words of a cut
+       crossing could go to another ring position.
+     - Moderate
+     - The sequence number is taken at the FIR start and carried in two
+       slots, with the slot index delayed beside the schedule.
+     - ``soak``, not reproduced on small seeds 1 to 12
+   * - 47
+     - ``a_spy_capture_to_last`` failed when two re-locks came 2 to 9 cycles
+       apart, with no port differing from the model. The timer gives a single
+       ``timing.relock`` pulse for two re-locks less than a crossing apart,
+       which is all the warm-up needs, and the checker required that pulse in
+       the cycle of every cut.
+     - Minor
+     - The checker was wrong. It now requires a re-locking phase jump exactly
+       9 cycles before the cut, which is the specified cut and a stricter
+       check than the pulse.
+     - ``soak``, small seed 5 with ``+soak_no_unfreeze_reads``
+   * - 48
+     - A strobe in the cycle of an accepted resync, while an earlier resync
+       was pending, did not re-lock the timer. The re-lock came only with the
+       next strobe, so the frame of a crossing before the first re-locking
+       crossing was still sent.
+     - Serious
+     - The strobe re-checks the pending resync, and the new resync stays
+       pending for the next strobe, as the model applies it. The
+       specification (section Resync) now states both. The control checker
+       checks the re-lock also with a new resync in the same cycle.
+     - ``soak``, not reproduced on small seeds 1 to 12, and the ``relock``
+       task of ``make formal``, whose reference timer follows the rule
 The layout attempts of the FIR feed found the case of the following table.
 
 .. list-table:: Review of the FIR feed layout
@@ -539,7 +587,7 @@ The layout attempts of the FIR feed found the case of the following table.
      - Severity
      - Fix
      - Covered by
-   * - 45
+   * - 49
      - The FIR feed takes both coefficient banks of every channel, 12,738
        pins in the large build. On a die sized for its pins (360 um) its
        cells covered 5 % of the core, and global placement did not converge

@@ -119,12 +119,12 @@ module btp_timer_formal
   end
 
   // The first strobe locks at phase 0. A pending resync re-checks the next
-  // strobe, except one in the cycle of the resync itself, and that strobe is
-  // phase 0 whatever the old phase was.
+  // strobe, also one in the cycle of a new resync, which then stays pending,
+  // and that strobe is phase 0 whatever the old phase was.
   always_comb begin
     ref_locked       = rst_n && (ref_locked_q || strobe_q);
     ref_resync       = ref_locked && resync_q && !multiple_q;
-    ref_recheck      = ref_locked_q && ref_pending_q && strobe_q && !ref_resync;
+    ref_recheck      = ref_locked_q && ref_pending_q && strobe_q;
     ref_phase        = ((!ref_locked_q && strobe_q) || ref_recheck) ? '0 : ref_phase_q;
     ref_pending_next = rst_n && (ref_resync || (ref_pending_q && !ref_recheck));
   end
