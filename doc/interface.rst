@@ -963,6 +963,11 @@ PSLVERR.
 
 Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
 
+Words 12 to 15 of a raw-history beat are unmapped, and so are raw beats 2 to 7
+and spy channels 16 to 63 in the small build. An unmapped address in a memory
+window completes with PSLVERR in its first access cycle, whatever the frozen
+status of its history.
+
 Configuration timing
 --------------------
 
