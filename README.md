@@ -202,6 +202,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Raw unfreeze next to a crossing start, two corners | An unfreeze with its access cycle at T(n) - 1 or T(n) starts recording with crossing n. When the last copy of an earlier event ends in the access cycle itself, or an accept is dropped in the cycle before the unfreeze reaches the history (a re-lock corner), it starts with crossing n + 1 instead. The reference model accepts either crossing in these two corners, and no test reaches them. An unfreeze that meets a re-locking phase 0 is not tested. |
 | Freeze and unfreeze at a re-lock not tested | A freeze whose crossing `a + 1` a re-lock keeps from being recorded whole, and a spy unfreeze whose crossing is cut or kept from the FIR engines, follow the rules of the interface specification (section Crossings cut by a re-lock), and the reference model applies them. No test places a freeze or an unfreeze on such a crossing. `spy_resume` re-locks only while both histories record. |
 | Weak checks in older tests | `errors` checks the strobe timing of the testbench's own ADC model, a check that cannot fail, and drops a beat whose channels are all masked. `masks` checks the warm-up directly only for channels below 32. `resets` checks that status flags survive a core reset without setting them first (`reset_state` now does). These checks are left as they are. |
+| Model misreads the timing of some history reads | The reference model gives the history-read timing of section Freeze to every address in the raw and spy windows, so an unmapped one (raw words 12 to 15, and in the small build raw beats 2 to 7 and spy channels 16 to 63) is expected to complete in its second access cycle, where the design completes it with PSLVERR in the first, as section Memories requires. The model also ends the raw cycles of a crossing at a re-lock one cycle early. When the old timer has started crossing m and the re-locking strobe comes at T(m) + 2, the design takes the word in cycle T(m + 1), as the specification gives, and the model expects T(m + 1) + 2. In the small build the soak test reports 27, 30 and 27 unmapped reads one cycle early and 3, 0 and 1 re-lock reads two cycles early in seeds 1, 2 and 3. The large build was not rerun. The model is not yet corrected. |
 | Rules the model checks loosely or not at all | The specification does not give the cycles in which `XING_NUM`, `LOCKED` and `BANK` change, and the model allows three cycles. For a LUT write and a chain read of the same entry in the same crossing after `pready`, the model accepts the old value for up to four cycles, where one sentence of the specification allows old or new and the next requires new. A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. |
 | Hold at the fast corner before placement | `make synth` reports -22.3 ps at BC on `u_raw/write_data_q` into the `wd_in` pin of a `fakeram7_2048x39` (clock-to-Q 47.7 ps against a 50 ps macro hold time), in both builds. Clock-tree synthesis of the history unit closes it with estimated parasitics, but no routed figure exists (see History hold in layout). |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
