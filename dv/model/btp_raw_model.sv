@@ -1677,10 +1677,32 @@ package btp_raw_model_pkg;
 
     // A raw read takes its word in the first cycle after its first access
     // cycle that lies in T(m) + 2 to T(m) + BEATS + 1 of a crossing m. A
-    // crossing that starts earlier ends that span.
+    // re-lock that starts crossing m + 1 earlier ends that span at T(m + 1),
+    // so the crossings before the current one are searched as well.
     local function bit raw_take_cycle(longint unsigned cycle);
       if (current == null) return 0;
-      return cycle >= current.t0 + RAW_TAKE_FIRST && cycle <= current.t0 + RAW_TAKE_LAST;
+      for (longint s = current.seq; s >= seq_base && s + 3 > current.seq; s--) begin
+        btp_raw_xing x;
+        longint unsigned last;
+        if (!by_seq.exists(s)) continue;
+        x = by_seq[s];
+        last = x.t0 + RAW_TAKE_LAST;
+        if (by_seq.exists(s + 1) && by_seq[s+1].t0 < last) last = by_seq[s+1].t0;
+        if (cycle >= x.t0 + RAW_TAKE_FIRST && cycle <= last) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Raw words 12 to 15, raw beats from BEATS on and spy channels from
+    // NUM_CHANNELS on
+    local function bit hist_unmapped(logic [19:0] addr);
+      int unsigned offset;
+      if (addr >= A_SPY_MEM) begin
+        offset = addr - A_SPY_MEM;
+        return (offset / 8) % 64 >= NUM_CHANNELS;
+      end
+      offset = addr - A_RAW_MEM;
+      return (offset / 'h40) % 8 >= BEATS || (offset % 'h40) / 4 >= RAW_WORDS;
     endfunction
 
     local function void hread_step(longint unsigned cycle);
@@ -1691,7 +1713,13 @@ package btp_raw_model_pkg;
       spy = hread_addr >= A_SPY_MEM;
       line = spy ? st_spy_frozen : st_raw_frozen;
       if (cycle == hread_first) begin
-        if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
+        if (hist_unmapped(hread_addr)) begin
+          hread_error = EXPECT_1;
+          hread_ready = cycle;
+          hread_data = '0;
+          hread_care = '0;
+          hread_decided = 1;
+        end else if (!line.steady(cycle + READ_EARLY, cycle + READ_EARLY, status)) begin
           hread_exact = 0;
           hread_decided = 1;
         end else if (status == 0) begin
