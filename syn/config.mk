@@ -59,9 +59,9 @@ export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The first detailed-routing pass left 5,501 violations in the framer (25 %
 # utilization) and 5,696 in the FIR feed (15 %), about 75 % of them on M2 and
 # most of those end-of-line keep-outs, while global route used 13 and 14 % of
-# the tracks with no overflow. The router cannot reach the pins of abutting
-# cells, so in the units that did not route every cell is padded by a site on
-# each side.
+# the tracks with no overflow, so the fault lies in the access to the cell
+# pins. Every cell of these units is padded by a site on each side, which cut
+# the framer's first-pass count to 4,862 only, so the cause is still open.
 ifneq ($(filter framer fir_feed readout history peak,$(BTP_UNIT)),)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
