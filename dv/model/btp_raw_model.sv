@@ -1753,6 +1753,8 @@ package btp_raw_model_pkg;
       else raw_word(hread_addr, hread_data, hread_care, hread_error);
     endfunction
 
+    // Raw history word w of beat k at ring position p, as the frozen history
+    // holds it
     local function void raw_word(logic [19:0] addr, output logic [31:0] expected,
                                  output logic [31:0] care, output expect_e expected_error);
       int unsigned offset;
@@ -1800,25 +1802,17 @@ package btp_raw_model_pkg;
       end
     endfunction
 
-    // Raw history window: word w of beat k at ring position p
+    // Raw history window, decided by the frozen status over the whole read
     local function void hist_read(longint unsigned first, longint unsigned cycle, logic [19:0] addr,
                                   output logic [31:0] expected, output logic [31:0] care,
                                   output expect_e expected_error);
-      int unsigned offset;
-      int unsigned p;
-      int unsigned k;
-      int unsigned w;
-      longint frozen;
-      offset = addr - A_RAW_MEM;
-      p = offset / (8 * 'h40);
-      k = (offset / 'h40) % 8;
-      w = (offset % 'h40) / 4;
+      logic [31:0] word;
+      logic [31:0] word_care;
+      longint      frozen;
+      raw_word(addr, word, word_care, expected_error);
       expected = '0;
       care = '1;
-      if (k >= BEATS || w >= RAW_WORDS) begin
-        expected_error = EXPECT_1;
-        return;
-      end
+      if (expected_error == EXPECT_1) return;
       if (!st_raw_frozen.steady(first, cycle, frozen)) begin
         expected_error = EXPECT_ANY;
         care = '0;
@@ -1827,8 +1821,8 @@ package btp_raw_model_pkg;
       expected_error = (frozen == 0) ? EXPECT_1 : EXPECT_0;
       if (frozen == 0) return;
       hist_reads_checked++;
-      expected = ring_map[p][k] ? ring_word[p][k][32*w+:32] : '0;
-      if (!ring_care[p][k]) care = '0;
+      expected = word;
+      care = word_care;
     endfunction
 
     // Spy history window: h = 0 scaled outputs, h = 1 energy. A position not
