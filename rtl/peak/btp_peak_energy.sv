@@ -110,19 +110,24 @@ module btp_peak_energy
     end
   end
 
-  // Channel completions of the results cycle and of each stage
+  // Channel completions of the results cycle, the next cycle and each stage
+  function automatic logic [PORTS-1:0] completions(logic active, logic [SCHED_W-1:0] sched);
+    logic [PORTS-1:0] ports = '0;
+    for (int unsigned cycle = 0; cycle < SCHED_CYCLES; cycle++) begin
+      if (active && (sched == SCHED_W'(cycle))) begin
+        ports = COMPLETES[cycle];
+      end
+    end
+    return ports;
+  endfunction
+
   logic [    PORTS-1:0]            complete;
+  logic [    PORTS-1:0]            next_complete;
   logic [PEAK_PIPE-1:0][PORTS-1:0] complete_q;
   logic [PEAK_PIPE-1:0][PORTS-1:0] stage_complete;
 
-  always_comb begin
-    complete = '0;
-    for (int unsigned sched = 0; sched < SCHED_CYCLES; sched++) begin
-      if (results.active && (results.sched == SCHED_W'(sched))) begin
-        complete = COMPLETES[sched];
-      end
-    end
-  end
+  assign complete      = completions(results.active, results.sched);
+  assign next_complete = completions(results.next_active, results.next_sched);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -304,7 +309,6 @@ module btp_peak_energy
     // ahead, from the tags of the next results, so that the buffer read is
     // out of the decision path. The schedule cycle never repeats in
     // consecutive cycles, so that row is not being written meanwhile.
-    logic             next_complete;
     logic             early_rises;
     logic             ahead_clk;
     logic             ahead_rises_q;
@@ -315,20 +319,11 @@ module btp_peak_energy
     logic             fire_early;
     logic             fire_late;
 
-    always_comb begin
-      next_complete = 1'b0;
-      for (int unsigned sched = 0; sched < SCHED_CYCLES; sched++) begin
-        if (results.next_active && (results.next_sched == SCHED_W'(sched))) begin
-          next_complete = COMPLETES[sched][port];
-        end
-      end
-    end
-
     assign early_rises = $signed(prev_late) > $signed(prev_early);
 
     btp_clock_gate u_ahead_gate (
         .clk      (clk),
-        .enable   (next_complete),
+        .enable   (next_complete[port]),
         .gated_clk(ahead_clk)
     );
 
