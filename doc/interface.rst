@@ -119,10 +119,13 @@ asserted alone. What each does is given in the following table.
    LUT and other memory contents      Unchanged                             Unchanged
    =================================  ====================================  ===================================
 
-While ``rst_n`` is low, the timing commands and input beats are ignored and the
-lanes are idle. A frame in progress when ``rst_n`` falls is cut. After
-``rst_n`` rises, the block waits for a strobe to lock the timer (section
-Crossing timing).
+While ``rst_n`` is low, and in the last cycle before it falls, the timing
+commands and input beats are ignored. While it is low the lanes are idle. An
+access to a core memory whose setup or first access cycle has ``rst_n`` low
+completes with PSLVERR in its first access cycle. A LUT write refused or cut by
+``rst_n`` leaves its word with the old or the new value. A frame in progress
+when ``rst_n`` falls is cut. After ``rst_n`` rises, the block waits for a
+strobe to lock the timer (section Crossing timing).
 
 While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
 transfer completes. A transfer in progress when ``presetn`` falls is lost and
@@ -147,11 +150,12 @@ Crossing timing
 Timer lock
 ----------
 
-The block has one crossing timer with phases 0 to 10. After ``rst_n`` rises
-the timer is unlocked, input beats are ignored and the lanes are idle. The
-first ``adc_strobe`` locks the timer. The cycle of that strobe is phase 0, and
-the crossing it starts is the first crossing processed. From then on the timer
-runs freely, and every later crossing starts at the next phase 0.
+The block has one crossing timer with phases 0 to 10. After ``rst_n`` rises the
+timer is unlocked, input beats are ignored and the lanes are idle. The first
+``adc_strobe`` locks the timer. The timer is locked from the cycle of that
+strobe, which is phase 0 for the commands and the input errors, and the
+crossing it starts is the first crossing processed. From then on the timer runs
+freely, and every later crossing starts at the next phase 0.
 
 Input errors
 ------------
@@ -266,7 +270,9 @@ computes two outputs with the bank ``B(n)`` active for that crossing::
    f[m] = sum over k = 0..7 of a[k] * y[m - k],   for m = 2n and m = 2n + 1
 
 Every output is exact, 26 bits signed. Output ``m`` carries a saturation flag
-that is set when any of ``y[m-7]`` to ``y[m]`` is flagged.
+that is set when any of ``y[m-7]`` to ``y[m]`` is flagged. The window holds the
+samples that the channel used in its last crossings, so for four crossings
+after a ``DELAY`` change it holds samples of both delays.
 
 The FIR work is done by time-multiplexed engines. Job ``j = 2c + h`` computes
 output ``2n + h`` of channel ``c`` and runs on engine ``j mod E`` in schedule
@@ -284,7 +290,9 @@ to ``BANK_SWAP.SWAP`` requests a swap. The request sets ``STATUS.SWAP_PENDING``
 and takes effect for the first crossing ``n`` with ``T(n) + 3`` at or after
 the access cycle of the write, so both outputs of a crossing always use one
 bank. A second request that applies to the same crossing as a pending one has
-no further effect. A request with its access cycle at ``T(n) + 4`` therefore
+no further effect. A swap for a crossing ``n`` that a re-locking strobe from
+``T(n) + 1`` to ``T(n) + 3`` keeps from the FIR engines applies to the
+re-locking crossing. A request with its access cycle at ``T(n) + 4`` therefore
 applies to crossing ``n + 1``, also when a swap for crossing ``n`` has not yet
 made its bank active. The bank of each crossing is sent in its frame header.
 
@@ -419,11 +427,12 @@ from the cycle after its access cycle.
    14        RAW_FIRST           The raw slot is the header slot of an event
    13        RAW_LAST            The raw slot is the last slot of an event
    12        OVERFLOW            An accept was dropped since the previous frame
-   11        FROZEN              The raw history is frozen
+   11        FROZEN              ``STATUS.RAW_FROZEN`` as a read with its setup cycle at
+                                 ``frame_start`` - 3 returns it
    10        PLAYBACK            The crossing was taken from the test memory
    9         BANK                Coefficient bank of the crossing
    8         WARMUP              An enabled channel's energy was forced to 0 by warm-up
-   7         SATURATED           An energy of the crossing was forced to 255
+   7         SATURATED           An energy of the crossing was sent as 255 by the override
    6         MISALIGNED          Sticky ``STATUS.MISALIGNED``
    5         INPUT_ERROR         Sticky ``STATUS.INPUT_ERROR``
    4         CMD_ERROR           Sticky ``STATUS.CMD_ERROR``
@@ -461,7 +470,8 @@ The PRBS-31 sequence obeys ``bit[t] = bit[t - 31] XOR bit[t - 28]``. Bits are
 taken in time order, most significant bit of a beat first. Each lane has its
 own generator. It advances one beat per frame beat while the lane is in PRBS-31
 mode and holds otherwise, so the sequence continues across frames. Its state
-after ``rst_n`` is all ones. A receiver checks it by self-synchronising.
+after ``rst_n`` is all ones, taken as the 31 bits before the first bit sent. A
+receiver checks it by self-synchronising.
 
 Raw slots
 ---------
@@ -548,7 +558,8 @@ Crossing ``n`` is recorded, and the status is clear from cycle ``T(n) + 2``.
 When those events are all copied before the access cycle, ``n`` is thus the
 first crossing that starts at or after it.
 A raw unfreeze acts only when ``STATUS.RAW_FROZEN`` is set in the cycle after
-its access cycle and no earlier raw unfreeze waits. Otherwise it has no effect,
+its access cycle and no earlier raw unfreeze waits (an unfreeze waits until
+``STATUS.RAW_FROZEN`` clears). Otherwise it has no effect,
 so an unfreeze sent before a freeze has set the status leaves the history to
 freeze.
 
@@ -562,7 +573,8 @@ Crossing ``n`` and every later crossing are recorded, and no crossing between
 the freeze and ``n`` is. ``STATUS.SPY_FROZEN`` is clear from cycle
 ``T(n) + 15``, and a trigger acts again from that cycle on. This holds for a
 software trigger whose access cycle is at or after ``T(n) + 14`` and for an
-accept in crossing ``n + 2`` or later.
+accept in crossing ``n + 2`` or later. A spy trigger while an earlier one waits
+for its crossing ``a + 1`` has no effect.
 
 The spy history records a crossing whole or not at all. Recording stops after
 the last word of a crossing and starts with the first word of a crossing, so a
@@ -596,19 +608,19 @@ in the following table.
 In the last column ``n`` is the crossing with which the unfreeze restarts
 recording, so ``STATUS.RAW_FROZEN`` is clear from ``T(n) + 2`` and
 ``STATUS.SPY_FROZEN`` from ``T(n) + 15``. The column follows from the second
-one when no re-lock is near, and a read with an earlier ``A`` returns its
-word. A re-lock that starts crossing ``m + 1`` before ``T(m) + BEATS + 1``
-ends the raw cycles of crossing ``m`` at ``T(m + 1)``. A freeze or trigger never
+one when no re-lock is near, and a read with an earlier ``A`` returns its word.
+A re-lock that starts crossing ``m + 1`` before ``T(m) + BEATS + 1`` ends the
+raw cycles of crossing ``m`` with cycle ``T(m + 1)``. A freeze or trigger never
 changes a read whose status was decided in ``A``. For a read held back by a
 request that ``presetn`` cut (section Clocks and resets), the cycle in which it
 starts the memory takes the place of ``A``. Without a re-lock the first raw
-cycle of the table comes at most ``12 - BEATS`` cycles after ``A``, so
-``A + 11`` is taken only when re-locks keep the timer away from those
-cycles. A raw read therefore has ``pready`` high at most 14 cycles after its
-first access cycle and a spy read 5 cycles after it, within the limit of 16
-cycles for every history read.
-``RAW_POS`` and ``SPY_POS`` give the ring position and crossing number of the
-last crossing recorded, so software can find a crossing in the ring.
+cycle of the table comes at most ``12 - BEATS`` cycles after ``A``, so ``A +
+11`` is taken only when re-locks keep the timer away from those cycles. A raw
+read therefore has ``pready`` high at most 14 cycles after its first access
+cycle and a spy read 5 cycles after it, within the limit of 16 cycles for every
+history read. ``RAW_POS`` and ``SPY_POS`` give the ring position and crossing
+number of the last crossing recorded, so software can find a crossing in the
+ring.
 
 Crossings cut by a re-lock
 --------------------------
@@ -664,13 +676,15 @@ value, or zero when its word's map bit is clear or its crossing was not
 recorded.
 
 Up to eight events wait in the derandomizer, counted from the accept until the
-event's last slot is sent. An accept that finds eight events is dropped. It
-increments ``OVERFLOW_COUNT`` and sets ``STATUS.OVERFLOW``, and ``OVERFLOW`` is
-set on every lane of the first frame whose ``frame_start`` is at or after
-``T(a) + 5``. The counter takes the drop in cycle ``T(a) + 2``, so a clear of
-``OVERFLOW_COUNT`` whose access cycle is at or before ``T(a) + 2`` leaves the
-drop counted. A dropped accept still takes its event number, so a receiver
-sees the gap.
+cycle ``frame_start`` - 3 of the frame that takes the event's last slot, or
+until a resync drops the event. An accept in crossing ``a`` no longer counts an
+event whose last slot was taken at or before ``T(a)``. An accept that finds
+eight events is dropped. It increments ``OVERFLOW_COUNT`` and sets
+``STATUS.OVERFLOW``, and ``OVERFLOW`` is set on every lane of the first frame
+whose ``frame_start`` is at or after ``T(a) + 5``. The counter takes the drop
+in cycle ``T(a) + 2``, so a clear of ``OVERFLOW_COUNT`` whose access cycle is
+at or before ``T(a) + 2`` leaves the drop counted. A dropped accept still takes
+its event number, so a receiver sees the gap.
 
 An event is incomplete when one of its crossings was not recorded: before the
 first crossing recorded after a core reset or an unfreeze, or after the last
@@ -678,25 +692,27 @@ crossing recorded before a freeze. Masked beats do not make an event
 incomplete.
 
 Events are copied from the raw history in accept order. Copying never waits on
-a frozen history, and a copy reads the words of one crossing only after that
-crossing has been recorded. Every event is copied within 48 crossings of its
+a frozen history, and a copy that reaches a crossing not yet recorded, such
+as the crossing with which an unfreeze takes effect, reads it as not
+recorded. Every event is copied within 48 crossings of its
 accept, before its crossings can be overwritten, because ``LB`` is at most 200.
 
 The copy cycles are the cycles that follow a cycle of phase 9, 10 or 0, which
 are ``T(m) - 1``, ``T(m)`` and ``T(m) + 1`` of every crossing ``m`` when no
 re-lock is near. A copy cycle carries no word when it follows an accepted
-resync at the ports or when a raw history read takes it as its cycle
-``A + 11`` (section Freeze). Every other copy cycle carries one word of the oldest event not yet
-copied, ``BEATS`` words for an event with ``N`` at most 4 and ``2 x BEATS``
-otherwise, from the first copy cycle at or after ``T(a) + 2``. While
+resync at the ports or when a raw history read takes it as its cycle ``A + 11``
+(section Freeze). Every other copy cycle carries one word of the oldest event
+not yet copied, ``BEATS`` words for an event with ``N`` at most 4 and ``2 x
+BEATS`` otherwise, from the first copy cycle at or after ``T(a) + 2``. While
 ``STATUS.RAW_FROZEN`` is clear, an event also waits until a crossing at or
-after its last crossing ``x`` has been recorded whole since the last core
-reset or unfreeze, which for ``x`` itself is from ``T(x) + BEATS + 2``. An
-event counts as copied from cycle ``C + 3``, where ``C`` is the copy cycle of
-its last word. A resync at the ports in cycle ``c`` ends every copy in
-progress, and the events that it drops before they count as copied then
-count as copied one at a time, one per cycle from ``c + 3`` on, except in a
-cycle ``C + 3`` of another event.
+after its last crossing ``x`` has been recorded whole since the last core reset
+or unfreeze, which for ``x`` itself is from ``T(x) + BEATS + 2``. An event
+counts as copied from cycle ``C + 3``, where ``C`` is the copy cycle of its
+last word. A resync at the ports in cycle ``c`` ends every copy in progress,
+and every event accepted before it that does not count as copied in cycle ``c +
+1``, including one that an earlier resync dropped, then counts as copied one at
+a time, one per cycle from ``c + 3`` on, except in a cycle ``C + 3`` of another
+event.
 
 Event stream
 ------------
@@ -844,8 +860,8 @@ Word ``w`` (0 to 11) of beat ``k`` of test-memory crossing ``x`` (0 to 31) is
 at ``0x80000 + 0x40*(8x + k) + 4w`` and holds bits ``[32w +: 32]`` of the beat.
 In the small build only beats 0 and 1 exist. Words 12 to 15, and beats 2 to 7
 in the small build, are unmapped and give PSLVERR. A test-memory access whose
-first access cycle sees ``STATUS.PLAYBACK`` set, or comes while ``rst_n`` is
-low, completes with PSLVERR in that cycle and changes nothing. An access held
+first access cycle sees ``STATUS.PLAYBACK`` set completes with PSLVERR in that
+cycle and changes nothing. An access held
 back by an access that ``presetn`` cut follows the rule of section Clocks and
 resets. Any other access
 has ``pready`` high at most 4 cycles after its first access cycle, and a write
@@ -943,6 +959,15 @@ flags are cleared by ``rst_n``.
    19     PLAYBACK_ARMED      RO      A test pulse will start a playback run
    =====  ==================  ======  ==============================================
 
+An event at the ports in cycle ``t`` shows in the status bits, the counters
+and ``EVENT_NUM`` from cycle ``t + 2``, and a dropped accept shows in
+``STATUS.OVERFLOW`` and ``OVERFLOW_COUNT`` from ``T(a) + 3``.
+``SWAP_PENDING`` clears in ``T(n) + 5`` with the bank change. ``RAW_POS``
+names crossing ``n`` from ``T(n) + BEATS + 2`` and ``SPY_POS`` from
+``T(n) + 26``. ``rst_n`` low in cycle ``c`` clears the flags, the counters,
+``RAW_FROZEN``, ``SPY_FROZEN``, ``EVENT_NUM``, ``RAW_POS`` and ``SPY_POS``
+from cycle ``c + 1``.
+
 ``STATUS.LOCKED`` is set from cycle ``T(l) + 2``, where ``l`` is the crossing
 whose strobe locks the timer, and is clear from the cycle after a cycle with
 ``rst_n`` low. ``XING_NUM`` holds the number of crossing ``n`` from cycle
@@ -988,8 +1013,8 @@ reset.
    ===================  =======================================  ==========================================
    Calibration LUT      ``0x40000 + 0x1000*c + 4w``              Entries ``4w`` to ``4w + 3`` of channel ``c``
    Test memory          ``0x80000 + 0x40*(8x + k) + 4w``         Word ``w`` (0 to 11) of beat ``k`` of crossing ``x`` (0 to 31), see Playback
-   Raw history          ``0xA0000 + 0x40*(8p + k) + 4w``         Word ``w`` of beat ``k`` at ring position ``p`` (0 to 255)
-   Spy history          ``0xC0000 + 8*(64p + c) + 4h``           ``h`` = 0: [31:16] output 2n+1, [15:0] output 2n; ``h`` = 1: [7:0] energy
+   Raw history          ``0xA0000 + 0x40*(8p + k) + 4w``         Word ``w`` of beat ``k`` at ring position ``p`` (0 to 255), read only, a write completes with PSLVERR
+   Spy history          ``0xC0000 + 8*(64p + c) + 4h``           ``h`` = 0: [31:16] output 2n+1, [15:0] output 2n; ``h`` = 1: [7:0] energy, read only, a write completes with PSLVERR
    ===================  =======================================  ==========================================
 
 Word ``w`` (0 to 255) of the calibration LUT of channel ``c`` is at
@@ -1004,8 +1029,7 @@ bank. A write is performed before ``pready`` rises. It applies to the energy
 of channel ``c`` in crossing ``n`` when its ``pready`` is high in cycle
 ``T(n) + 13 + s`` or earlier, where ``s`` is the schedule cycle of the
 channel's job ``2c + 1``, and that energy takes the old value of the entry when
-``pready`` comes later. A LUT access while ``rst_n`` is low completes with
-PSLVERR.
+``pready`` comes later.
 
 Word ``w`` of a beat holds bits ``[32w +: 32]`` of the 384-bit beat.
 
