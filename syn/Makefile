@@ -32,7 +32,8 @@ SLOW_LIBS   = $(call corner_libs,SS)
 FAST_LIBS   = $(call corner_libs,FF)
 NETLIST     = $(WORK)/results/asap7/btp_$(BTP_BUILD)/base/1_2_yosys.v
 
-# Setup and hold at the slow corner, hold at the fast corner
+# Setup and hold at the slow and fast corners. Both reports are written before
+# the verdict line of either can fail the target.
 timing:
 	@test $(words $(SLOW_LIBS)) -eq $(LIB_COUNT) || (echo "slow-corner Liberty files missing"; exit 1)
 	@test $(words $(FAST_LIBS)) -eq $(LIB_COUNT) || (echo "fast-corner Liberty files missing"; exit 1)
@@ -42,10 +43,11 @@ timing:
 	  BTP_REPORT=$(WORK)/timing_fast.rpt sta -no_init -exit btp_timing.tcl > $(WORK)/sta_fast.log
 	python3 btp_cells.py $(NETLIST) > $(WORK)/cells.rpt
 	@echo "slow corner (SS)"
-	@grep -E "^(wns|tns|worst slack)" $(WORK)/timing.rpt
+	@grep -E "^(wns|tns|worst slack|reset to outputs|timing)" $(WORK)/timing.rpt
 	@echo "fast corner (FF)"
-	@grep -E "^worst slack" $(WORK)/timing_fast.rpt
+	@grep -E "^(worst slack|reset to outputs|timing)" $(WORK)/timing_fast.rpt
 	@cat $(WORK)/cells.rpt
+	@grep -qx "timing met" $(WORK)/timing.rpt && grep -qx "timing met" $(WORK)/timing_fast.rpt
 
 # Activity comes from replays of the power test on this netlist, on the same
 # input, one for each channel mask of POWER_RUNS. The list is set in the
@@ -115,7 +117,7 @@ pnr: $(addprefix pnr-,$(PNR_UNIT))
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
 
 # Synthesis of one layout unit through the flow, then timing at both corners
-# before placement, without the layout itself
+# before placement, without the layout itself, judged as in make synth
 UNIT_WORK = $(abspath ../build/syn/unit)
 
 .PHONY: synth-unit
@@ -133,8 +135,10 @@ synth-unit-%:
 	    BTP_NETLIST=$(UNIT_WORK)/$*/results/asap7/btp_$(call pnr_build,$*)_$*/base/1_2_yosys.v \
 	    BTP_SDC=$(abspath constraint.sdc) BTP_REPORT=$(UNIT_WORK)/$*/timing_$$corner.rpt \
 	    sta -no_init -exit btp_timing.tcl > $(UNIT_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
-	  echo "$* $$corner corner"; grep -E "^worst slack" $(UNIT_WORK)/$*/timing_$$corner.rpt; \
+	  echo "$* $$corner corner"; \
+	  grep -E "^(worst slack|reset to outputs|timing)" $(UNIT_WORK)/$*/timing_$$corner.rpt; \
 	done
+	@grep -qx "timing met" $(UNIT_WORK)/$*/timing_slow.rpt && grep -qx "timing met" $(UNIT_WORK)/$*/timing_fast.rpt
 
 # Generic-cell count of each unit in Yosys alone, before any layout. Clock
 # gates and macros are kept as cells from their Liberty files, and the TMR

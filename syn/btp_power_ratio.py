@@ -203,11 +203,16 @@ def main():
     print()
     for name, total, leak in zip(runs, totals, leakage):
         print(f"{name:9} dynamic power {total:.6g} W, leakage {leak:.6g} W")
-    print(f"POWER_RATIO {100.0 * totals[1] / totals[0]:.1f} % "
+    if totals[0] <= 0:
+        raise SystemExit(f"no dynamic power in the {REFERENCE_RUN} run")
+    percent = f"{100.0 * totals[1] / totals[0]:.1f}"
+    print(f"POWER_RATIO {percent} % "
           f"({TARGET_RUN} / {REFERENCE_RUN}, target below {TARGET_PERCENT:.0f} %)")
     for name, total in zip(runs[2:], totals[2:]):
         print(f"{name.upper()}_RATIO {100.0 * total / totals[0]:.1f} % "
               f"({name} / {REFERENCE_RUN}, for information, not the target)")
+    if float(percent) >= TARGET_PERCENT:
+        raise SystemExit(f"POWER_RATIO {percent} % is not below the target of {TARGET_PERCENT:.0f} %")
     return 0
 
 

@@ -165,6 +165,8 @@ def main():
               f"{1e3 * power[2]:9.3f} {share}  {1e3 * synth_power[0]:9.3f} {1e3 * synth_power[1]:9.3f}  "
               f"{annotation}")
     totals = [sum(row[3][index] for row in rows) for index in range(len(args.runs))]
+    if totals[0] <= 0:
+        fail("no dynamic power in the enabled run")
     synth_totals = [synth[run]["paths"]["."] for run in args.runs]
     print(f"{'block':20} {'':4}  {'':23} {1e3 * totals[0]:9.3f} {1e3 * totals[1]:9.3f} "
           f"{1e3 * totals[2]:9.3f} {100.0 * totals[1] / totals[0]:6.1f}   "
@@ -177,13 +179,17 @@ def main():
     print("from the synthesized netlist of make power, without clock tree or wire parasitics. The")
     print("clock distribution between the units is in no figure.")
     print(f"routed units: {routed} of {len(manifest)}")
-    print(f"POWER_RATIO_ROUTED {100.0 * totals[1] / totals[0]:.1f} % "
+    percent = f"{100.0 * totals[1] / totals[0]:.1f}"
+    print(f"POWER_RATIO_ROUTED {percent} % "
           f"(masked / enabled, target below {synthesized.TARGET_PERCENT:.0f} %)")
     print(f"SCATTERED_RATIO_ROUTED {100.0 * totals[2] / totals[0]:.1f} % "
           f"(scattered / enabled, for information, not the target)")
     if low_annotation:
         fail(f"flop outputs annotated below {synthesized.MIN_FLOPS_ANNOTATED:.0%}: "
              + "; ".join(low_annotation[:5]))
+    if float(percent) >= synthesized.TARGET_PERCENT:
+        fail(f"POWER_RATIO_ROUTED {percent} % is not below the target of "
+             f"{synthesized.TARGET_PERCENT:.0f} %")
     return 0
 
 

@@ -68,14 +68,14 @@ Icarus Verilog.
 | `make soak` | The soak test of the raw path with every seed of `SOAK_SEEDS` for `SOAK_XINGS` crossings, a verdict per seed and a count per build |
 | `make readout-rate` | The same rate on the readout unit testbench |
 | `make test-asap7` | `smoke`, `raw_freeze`, `playback` and `numpy` in both builds with `BTP_ASAP7`, on the macro models |
-| `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA at the slow and fast corners |
+| `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA setup and hold at the slow and fast corners. The resets are not buffered before placement, so their paths into flops, latches, macro pins and clock-gate enables are left untimed, while their paths to `prdata`, `pready` and `pslverr` are timed and reported apart. The target fails when a slack figure of either report is negative or missing, the figures past and into the lockup latches included |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
-| `make -C syn synth-unit-<unit>` | One layout unit through the flow's synthesis, then OpenSTA at the slow and fast corners before placement |
+| `make -C syn synth-unit-<unit>` | One layout unit through the flow's synthesis, then OpenSTA at the slow and fast corners before placement, with the reset paths and the pass criterion of `make synth`. A unit whose outputs no reset reaches reports that in place of the reset figures |
 | `make -C syn pnr-size` | The generic-cell count of each layout unit in Yosys alone, without the OpenROAD flow |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset and that no macro is clocked without `ce_in` |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
-| `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared and no macro clocked without `ce_in`, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12) |
-| `make power-routed` | The power test of `make power` on the RTL in three runs, recording the ports of every instance of each unit laid out in `PNR_WORK` (default `build/pnr`) in every cycle. Icarus replays each recording on its unit's routed netlist with every known output compared, and OpenSTA gives each instance's dynamic power with the unit's netlist, SDC and parasitics. Units without a layout and the glue in the parents take the synthesized figures of the reports of `make power` (`ROUTED_SYNTH`), so `make power` must have run first. The table names the figure used for each unit, and the clock distribution between the units is in no figure |
+| `make power` | The power test recorded at the ports on the RTL with the macro models in three runs (all channels enabled, channels 16 to 63 masked, and the scattered mask with channels 0, 4, 8 and so on enabled), each replayed on the synthesized netlist in Icarus with every output compared and no macro clocked without `ce_in`, then OpenSTA dynamic power from each replay's activity. The masked-to-enabled ratio is the target, and the scattered ratio is printed for information (`NETLIST_BUILD=large` or `small`, where the small build masks channels 4 to 15 and scatters 0, 4, 8 and 12). The target fails when the masked ratio, as printed to 0.1 %, is 40 % or more, or when a report lacks a figure. The scattered ratio never fails it |
+| `make power-routed` | The power test of `make power` on the RTL in three runs, recording the ports of every instance of each unit laid out in `PNR_WORK` (default `build/pnr`) in every cycle. Icarus replays each recording on its unit's routed netlist with every known output compared, and OpenSTA gives each instance's dynamic power with the unit's netlist, SDC and parasitics. Units without a layout and the glue in the parents take the synthesized figures of the reports of `make power` (`ROUTED_SYNTH`), so `make power` must have run first. The table names the figure used for each unit, and the clock distribution between the units is in no figure. The target fails when `POWER_RATIO_ROUTED`, as printed to 0.1 %, is 40 % or more, or when a report lacks a figure, and the scattered ratio never fails it |
 
 The CI entry point is `.ci/run`. It installs what it needs and runs `make ci`,
 which writes the time of each step to `build/ci_times.txt`.
