@@ -9,6 +9,9 @@ BTP_BUILD ?= large
 WORK      ?= $(abspath ../build/syn/$(BTP_BUILD))
 NPROC     ?= $(shell nproc)
 
+# Port-delay budgets of the layout units, read by constraint.sdc
+export BTP_BUDGETS := $(abspath btp_budgets.tsv)
+
 FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
        BTP_BUILD=$(BTP_BUILD) WORK_HOME=$(WORK) NUM_CORES=$(NPROC)
 
@@ -112,7 +115,7 @@ pnr_top   = $(if $(wildcard pnr/btp_pnr_$(1).sv),btp_pnr_$(1),btp_$(1))
 pnr-units:
 	@echo $(PNR_UNITS)
 
-pnr: $(addprefix pnr-,$(PNR_UNIT))
+pnr: budget-check $(addprefix pnr-,$(PNR_UNIT))
 	python3 btp_pnr_report.py --work $(PNR_WORK) \
 	  $(foreach unit,$(PNR_UNIT),$(unit):$(call pnr_build,$(unit)))
 
@@ -139,6 +142,53 @@ synth-unit-%:
 	  grep -E "^(worst slack|reset to outputs|timing)" $(UNIT_WORK)/$*/timing_$$corner.rpt; \
 	done
 	@grep -qx "timing met" $(UNIT_WORK)/$*/timing_slow.rpt && grep -qx "timing met" $(UNIT_WORK)/$*/timing_fast.rpt
+
+# -----------------------------------------------------------------------------
+# Port-delay budgets
+# -----------------------------------------------------------------------------
+# Every path through a unit boundary is bounded by the budgets of
+# btp_budgets.tsv: each unit meets its own in its layout, and budget-check
+# shows that the two ends of every connection of the block leave the wire
+# between them its share of the cycle. make budgets draws the table again from
+# the port delays of every unit synthesized alone.
+BUDGET_WORK = $(abspath ../build/budgets)
+WRAPPERS    = $(basename $(notdir $(wildcard pnr/btp_pnr_*.sv)))
+BUDGET_JSON = $(BUDGET_WORK)/btp_top.json $(addprefix $(BUDGET_WORK)/,$(addsuffix .json,$(WRAPPERS)))
+
+.PHONY: budgets budget-check
+
+budget-check: $(BUDGET_JSON)
+	python3 btp_budgets.py check --netlist $(BUDGET_WORK)/btp_top.json \
+	  --wrappers $(filter-out %/btp_top.json,$(BUDGET_JSON)) --budgets btp_budgets.tsv
+
+budgets: $(BUDGET_JSON) $(addprefix boundary-,$(PNR_UNITS))
+	python3 btp_budgets.py generate --netlist $(BUDGET_WORK)/btp_top.json \
+	  --wrappers $(filter-out %/btp_top.json,$(BUDGET_JSON)) --budgets btp_budgets.tsv \
+	  --delays $(BUDGET_WORK)/delays
+
+$(BUDGET_WORK)/btp_top.json: FORCE
+	@mkdir -p $(BUDGET_WORK)
+	cd .. && TMPDIR=/tmp yosys -q -p 'read_slang --keep-hierarchy -f rtl/btp_large.f --top btp_top' \
+	  -p 'hierarchy -top btp_top' -p proc -p 'write_json $@'
+
+$(BUDGET_WORK)/btp_pnr_%.json: FORCE
+	@mkdir -p $(BUDGET_WORK)
+	cd .. && TMPDIR=/tmp yosys -q -p 'read_slang --keep-hierarchy -f rtl/btp_large.f syn/pnr/btp_pnr_$*.sv --top btp_pnr_$*' \
+	  -p 'hierarchy -top btp_pnr_$*' -p proc -p 'write_json $@'
+
+# Synthesis alone, without the SDC, then the delays at the ports
+boundary-%:
+	@mkdir -p $(UNIT_WORK)/$* $(BUDGET_WORK)/delays
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath config.mk) \
+	  BTP_BUILD=$(call pnr_build,$*) BTP_UNIT=$* WORK_HOME=$(UNIT_WORK)/$* NUM_CORES=$(NPROC) \
+	  $(UNIT_WORK)/$*/results/asap7/btp_$(call pnr_build,$*)_$*/base/1_2_yosys.v \
+	  > $(UNIT_WORK)/$*/flow.log 2>&1 || (tail -n 30 $(UNIT_WORK)/$*/flow.log; exit 1)
+	BTP_LIBS="$(SLOW_LIBS)" BTP_TOP=$(call pnr_top,$*) BTP_OUT=$(BUDGET_WORK)/delays/$*.txt \
+	  BTP_NETLIST=$(UNIT_WORK)/$*/results/asap7/btp_$(call pnr_build,$*)_$*/base/1_2_yosys.v \
+	  sta -no_init -exit btp_boundary.tcl > $(BUDGET_WORK)/delays/$*.log 2>&1
+
+.PHONY: FORCE
+FORCE:
 
 # Generic-cell count of each unit in Yosys alone, before any layout. Clock
 # gates and macros are kept as cells from their Liberty files, and the TMR

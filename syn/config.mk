@@ -29,6 +29,7 @@ endif
 export VERILOG_FILES      = $(BTP_RTL_FILES) $(BTP_WRAPPER)
 export VERILOG_DEFINES    = -D BTP_ASAP7 $(if $(filter small,$(BTP_BUILD)),-D BTP_SMALL)
 export SDC_FILE           = $(BTP_ROOT)/syn/constraint.sdc
+export BTP_BUDGETS       ?= $(BTP_ROOT)/syn/btp_budgets.tsv
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

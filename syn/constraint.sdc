@@ -1,25 +1,88 @@
 # =============================================================================
-# constraint.sdc : 440 MHz core clock and port delays
+# constraint.sdc : 440 MHz core clock and port-delay budgets
 # =============================================================================
 
-set clock_period   2272
-set input_max      450
-set input_min      50
-set output_max     450
-set output_min     50
+set clock_period      2272
+set clock_uncertainty 20
+set block_input_max   450
+set block_input_min   50
+set block_output_max  450
+set block_output_min  50
+set unit_hold         25
 
 create_clock -name core_clock -period $clock_period [get_ports clk]
-set_clock_uncertainty 20 [get_clocks core_clock]
+set_clock_uncertainty $clock_uncertainty [get_clocks core_clock]
 
-# Port delays are taken from the clock at one register of the design, because
-# the flops across the ports sit on the same clock tree. Timed from the clock
-# port instead, every input of a laid-out unit misses hold by the whole tree
-# insertion delay. The register is the first edge-triggered one found, so a
-# gated one can be chosen and port timing is then off by one clock gate delay.
-set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
-set data_inputs   [delete_from_list [all_inputs] [get_ports clk]]
+set design      [current_design]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 
-set_input_delay  -max $input_max  -clock core_clock -reference_pin $reference_pin $data_inputs
-set_input_delay  -min $input_min  -clock core_clock -reference_pin $reference_pin $data_inputs
-set_output_delay -max $output_max -clock core_clock -reference_pin $reference_pin [all_outputs]
-set_output_delay -min $output_min -clock core_clock -reference_pin $reference_pin [all_outputs]
+# -----------------------------------------------------------------------------
+# Reference of the port delays
+# -----------------------------------------------------------------------------
+# The flops across a unit's ports sit on the same clock tree, so its port
+# delays are taken from the clock at a first-level sink of the tree: the
+# first ungated register clock pin by name, or else the first clock-gate
+# clock pin. A hierarchical netlist before placement has an ideal clock and no
+# leaf pin on the clock net, and is timed from the clock port.
+set sinks {}
+set registers {}
+foreach pin [get_pins -quiet -of_objects [get_nets -quiet clk]] {
+  if {[get_property $pin is_hierarchical] || [get_property $pin direction] != "input"} {
+    continue
+  }
+  lappend sinks [get_full_name $pin]
+  if {[get_property $pin is_register_clock]} {
+    lappend registers [get_full_name $pin]
+  }
+}
+set reference {}
+if {[llength $registers] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $registers] 0]]]
+} elseif {[llength $sinks] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $sinks] 0]]]
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# The block's own ports get the delays of the chip around it.
+if {$design == "btp_top"} {
+  set_input_delay  -max $block_input_max  -clock core_clock {*}$reference $data_inputs
+  set_input_delay  -min $block_input_min  -clock core_clock {*}$reference $data_inputs
+  set_output_delay -max $block_output_max -clock core_clock {*}$reference [all_outputs]
+  set_output_delay -min $block_output_min -clock core_clock {*}$reference [all_outputs]
+} else {
+  # Each port of a layout unit has an arrival budget in ps after the clock edge
+  # (btp_budgets.tsv). An input is given it as its input delay, and an output
+  # must reach its port by it. The budgets of the two ends of every connection
+  # leave the wire between the units its share of the cycle. Every output
+  # changes no earlier than unit_hold after the edge, which every input assumes.
+  regsub {^btp_(pnr_)?} $design {} unit
+  set budget_file $::env(BTP_BUDGETS)
+  set budget_channel [open $budget_file r]
+  set budgets {}
+  foreach line [split [read $budget_channel] "\n"] {
+    set fields [split $line "\t"]
+    if {[llength $fields] == 4 && [lindex $fields 0] == $unit} {
+      dict set budgets [lindex $fields 1],[lindex $fields 2] [lindex $fields 3]
+    }
+  }
+  close $budget_channel
+
+  foreach port [concat $data_inputs [all_outputs]] {
+    set name [get_full_name $port]
+    regsub {\[[0-9]+\]$} $name {} bus
+    set direction [expr {[get_property $port direction] == "input" ? "in" : "out"}]
+    if {![dict exists $budgets $direction,$bus]} {
+      error "no port budget for $unit $direction $bus in $budget_file"
+    }
+    set arrival [dict get $budgets $direction,$bus]
+    if {$direction == "in"} {
+      set_input_delay -max $arrival -clock core_clock {*}$reference $port
+      set_input_delay -min $unit_hold -clock core_clock {*}$reference $port
+    } else {
+      set_output_delay -max [expr {$clock_period - $arrival}] -clock core_clock {*}$reference $port
+      set_output_delay -min [expr {-$unit_hold}] -clock core_clock {*}$reference $port
+    }
+  }
+}

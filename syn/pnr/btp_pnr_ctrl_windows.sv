@@ -39,6 +39,7 @@ module btp_pnr_ctrl_windows
     output logic [TEST_MEM_ADDR_W-1:0] test_access_addr,
     output logic [     APB_DATA_W-1:0] test_access_wdata,
     input  logic                       test_access_ack,
+    input  logic                       test_access_error,
     input  logic [     APB_DATA_W-1:0] test_access_rdata,
 
     output logic                      raw_access_req,
@@ -84,7 +85,9 @@ module btp_pnr_ctrl_windows
   assign {test_access_req, test_access_write, test_access_addr, test_access_wdata} = {
     test_access.req, test_access.write, test_access.addr, test_access.wdata
   };
-  assign {test_access.ack, test_access.rdata} = {test_access_ack, test_access_rdata};
+  assign {test_access.ack, test_access.error, test_access.rdata} = {
+    test_access_ack, test_access_error, test_access_rdata
+  };
 
   assign {raw_access_req, raw_access_write, raw_access_addr, raw_access_wdata} = {
     raw_access.req, raw_access.write, raw_access.addr, raw_access.wdata

@@ -32,6 +32,7 @@ module btp_pnr_history
     input  logic                     hist_read_req,
     input  logic [  HIST_ADDR_W-1:0] hist_read_addr,
     output logic                     hist_read_valid,
+    output logic                     hist_copy_hold,
     output logic [       BEAT_W-1:0] hist_read_data,
     output logic [   XING_SEQ_W-1:0] hist_current_seq,
     output logic [   XING_SEQ_W-1:0] hist_first_seq,
@@ -40,6 +41,7 @@ module btp_pnr_history
     output logic                     hist_recording,
     input  logic [EVENT_COUNT_W-1:0] hist_events_accepted,
     input  logic [EVENT_COUNT_W-1:0] hist_events_copied,
+    input  logic                     hist_event_allocate,
 
     input  logic                  raw_ctrl_accept,
     input  logic                  raw_ctrl_trigger_raw,
@@ -60,6 +62,7 @@ module btp_pnr_history
     input  logic [RAW_MEM_ADDR_W-1:0] raw_access_addr,
     input  logic [    APB_DATA_W-1:0] raw_access_wdata,
     output logic                      raw_access_ack,
+    output logic                      raw_access_error,
     output logic [    APB_DATA_W-1:0] raw_access_rdata,
 
     input  logic                      spy_access_req,
@@ -67,6 +70,7 @@ module btp_pnr_history
     input  logic [SPY_MEM_ADDR_W-1:0] spy_access_addr,
     input  logic [    APB_DATA_W-1:0] spy_access_wdata,
     output logic                      spy_access_ack,
+    output logic                      spy_access_error,
     output logic [    APB_DATA_W-1:0] spy_access_rdata
 );
 
@@ -111,6 +115,7 @@ module btp_pnr_history
   assign hist.read_req                 = hist_read_req;
   assign hist.read_addr                = hist_read_addr;
   assign hist_read_valid               = hist.read_valid;
+  assign hist_copy_hold                = hist.copy_hold;
   assign hist_read_data                = hist.read_data;
   assign hist_current_seq              = hist.current_seq;
   assign hist_first_seq                = hist.first_seq;
@@ -119,6 +124,7 @@ module btp_pnr_history
   assign hist_recording                = hist.recording;
   assign hist.events_accepted          = hist_events_accepted;
   assign hist.events_copied            = hist_events_copied;
+  assign hist.event_allocate           = hist_event_allocate;
 
   assign raw_ctrl.accept               = raw_ctrl_accept;
   assign raw_ctrl.trigger_raw          = raw_ctrl_trigger_raw;
@@ -139,6 +145,7 @@ module btp_pnr_history
   assign raw_access.addr               = raw_access_addr;
   assign raw_access.wdata              = raw_access_wdata;
   assign raw_access_ack                = raw_access.ack;
+  assign raw_access_error              = raw_access.error;
   assign raw_access_rdata              = raw_access.rdata;
 
   assign spy_access.req                = spy_access_req;
@@ -146,6 +153,7 @@ module btp_pnr_history
   assign spy_access.addr               = spy_access_addr;
   assign spy_access.wdata              = spy_access_wdata;
   assign spy_access_ack                = spy_access.ack;
+  assign spy_access_error              = spy_access.error;
   assign spy_access_rdata              = spy_access.rdata;
 
   // ---------------------------------------------------------------------------

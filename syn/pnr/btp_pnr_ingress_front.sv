@@ -37,6 +37,7 @@ module btp_pnr_ingress_front
     input  logic [TEST_MEM_ADDR_W-1:0] test_access_addr,
     input  logic [     APB_DATA_W-1:0] test_access_wdata,
     output logic                       test_access_ack,
+    output logic                       test_access_error,
     output logic [     APB_DATA_W-1:0] test_access_rdata,
 
     output logic [CH_PER_BEAT-1:0] port_enable,
@@ -92,6 +93,7 @@ module btp_pnr_ingress_front
   assign test_access.addr   = test_access_addr;
   assign test_access.wdata  = test_access_wdata;
   assign test_access_ack    = test_access.ack;
+  assign test_access_error  = test_access.error;
   assign test_access_rdata  = test_access.rdata;
 
   // ---------------------------------------------------------------------------

@@ -43,6 +43,7 @@ module btp_pnr_peak
     input  logic [LUT_MEM_ADDR_W-1:0] lut_access_addr,
     input  logic [    LUT_WORD_W-1:0] lut_access_wdata,
     output logic                      lut_access_ack,
+    output logic                      lut_access_error,
     output logic [    LUT_WORD_W-1:0] lut_access_rdata
 );
 
@@ -93,6 +94,7 @@ module btp_pnr_peak
   assign lut_access.addr     = lut_access_addr;
   assign lut_access.wdata    = lut_access_wdata;
   assign lut_access_ack      = lut_access.ack;
+  assign lut_access_error    = lut_access.error;
   assign lut_access_rdata    = lut_access.rdata;
 
   // ---------------------------------------------------------------------------

@@ -18,6 +18,7 @@ module btp_pnr_readout
     output logic                     hist_read_req,
     output logic [  HIST_ADDR_W-1:0] hist_read_addr,
     input  logic                     hist_read_valid,
+    input  logic                     hist_copy_hold,
     input  logic [       BEAT_W-1:0] hist_read_data,
     input  logic [   XING_SEQ_W-1:0] hist_current_seq,
     input  logic [   XING_SEQ_W-1:0] hist_first_seq,
@@ -26,6 +27,7 @@ module btp_pnr_readout
     input  logic                     hist_recording,
     output logic [EVENT_COUNT_W-1:0] hist_events_accepted,
     output logic [EVENT_COUNT_W-1:0] hist_events_copied,
+    output logic                     hist_event_allocate,
 
     input  logic                   raw_ctrl_accept,
     input  logic                   raw_ctrl_resync,
@@ -61,6 +63,7 @@ module btp_pnr_readout
   assign hist_read_req        = hist.read_req;
   assign hist_read_addr       = hist.read_addr;
   assign hist.read_valid      = hist_read_valid;
+  assign hist.copy_hold       = hist_copy_hold;
   assign hist.read_data       = hist_read_data;
   assign hist.current_seq     = hist_current_seq;
   assign hist.first_seq       = hist_first_seq;
@@ -69,6 +72,7 @@ module btp_pnr_readout
   assign hist.recording       = hist_recording;
   assign hist_events_accepted = hist.events_accepted;
   assign hist_events_copied   = hist.events_copied;
+  assign hist_event_allocate  = hist.event_allocate;
 
   assign raw_ctrl.accept      = raw_ctrl_accept;
   assign raw_ctrl.resync      = raw_ctrl_resync;

@@ -1,0 +1,387 @@
+#!/usr/bin/env python3
+# =============================================================================
+# btp_budgets.py : port-delay budgets of the layout units
+# =============================================================================
+
+import argparse
+import collections
+import json
+import math
+import pathlib
+import sys
+
+# Layout units by RTL module
+UNITS = {
+    "btp_framer":        "framer",
+    "btp_history":       "history",
+    "btp_readout":       "readout",
+    "btp_peak_energy":   "peak",
+    "btp_fir_feed":      "fir_feed",
+    "btp_fir_engine":    "fir_engine",
+    "btp_ingress_front": "ingress_front",
+    "btp_ingress_lane":  "ingress_lane",
+    "btp_ctrl_apb":      "ctrl_apb",
+    "btp_ctrl_regs":     "ctrl_regs",
+    "btp_ctrl_tile":     "ctrl_tile",
+    "btp_status_regs":   "status_regs",
+    "btp_ctrl_windows":  "ctrl_windows",
+    "btp_xing_timer":    "xing_timer",
+}
+TOP = "top"
+
+# Cycle, uncertainty, wire between units and the block's own port delays, ps
+PERIOD      = 2272
+UNCERTAINTY = 20
+WIRE        = 150
+TOP_INPUT   = 450
+TOP_OUTPUT  = 450
+
+# Arrival levels of unit outputs. A layout grows a path of the synthesized
+# netlist by about a quarter plus its buffers, and a level keeps a small
+# change in one unit from moving the budgets of the next.
+LAYOUT_SCALE  = 1.1
+LAYOUT_EXTRA  = 30
+OUTPUT_LEVELS = list(range(300, PERIOD, 100))
+FLOP_SETUP    = 40
+LATCH_SETUP   = 100
+
+
+class BudgetError(Exception):
+    pass
+
+
+def bus_name(port):
+    return port.replace(".", "_")
+
+
+# -----------------------------------------------------------------------------
+# Connectivity
+# -----------------------------------------------------------------------------
+def wrapper_map(netlist, unit):
+    """(unit port, bit) -> flat port of the unit's layout wrapper"""
+    modules = json.loads(pathlib.Path(netlist).read_text())["modules"]
+    wrapper = modules["btp_pnr_" + unit]
+    alias = {}
+
+    def find(net):
+        while alias.get(net, net) != net:
+            net = alias[net]
+        return net
+
+    for cell in wrapper["cells"].values():
+        if cell["type"] in ("$buf", "$pos"):
+            source, sink = cell["connections"]["A"], cell["connections"]["Y"]
+            for a, y in zip(source, sink):
+                if isinstance(a, int) and isinstance(y, int) and find(y) != find(a):
+                    alias[find(y)] = find(a)
+    flat = {}
+    for port, info in wrapper["ports"].items():
+        for bit in info["bits"]:
+            if isinstance(bit, int):
+                flat[find(bit)] = port
+    mapping = {}
+    units = [c for c in wrapper["cells"].values() if c["type"].split("$")[0] in UNITS]
+    if len(units) != 1:
+        raise BudgetError(f"btp_pnr_{unit} holds {len(units)} units")
+    for port, bits in units[0]["connections"].items():
+        for index, bit in enumerate(bits):
+            if isinstance(bit, int) and find(bit) in flat:
+                mapping[(port, index)] = flat[find(bit)]
+    return mapping
+
+
+def port_use(modules, module_type):
+    """Ports of a unit module whose bits reach a cell inside it"""
+    module = modules[module_type]
+    used = set()
+    for cell in module["cells"].values():
+        for bits in cell["connections"].values():
+            used.update(b for b in bits if isinstance(b, int))
+    for name, net in module.get("netnames", {}).items():
+        pass
+    return {port for port, info in module["ports"].items() if used & set(info["bits"])}
+
+
+def connections(netlist, wrappers):
+    """Driver port buses and their load port buses, from Yosys JSON kept in hierarchy"""
+    modules = json.loads(pathlib.Path(netlist).read_text())["modules"]
+    alias = {}
+    dropped = set()
+
+    def find(net):
+        while alias.get(net, net) != net:
+            net = alias[net]
+        return net
+
+    ends = collections.defaultdict(list)
+    glue_edges = collections.defaultdict(set)
+    glue_cells = collections.Counter()
+
+    def walk(module, path, bitmap):
+        def net(bit):
+            return ("const", bit) if isinstance(bit, str) else bitmap.get(bit, (path, bit))
+
+        for name, cell in modules[module]["cells"].items():
+            kind = cell["type"].split("$")[0]
+            if kind in UNITS:
+                unit = UNITS[kind]
+                ports = modules[cell["type"]]["ports"]
+                used = port_use(modules, cell["type"])
+                for port, bits in cell["connections"].items():
+                    for index, bit in enumerate(bits):
+                        name = port
+                        if unit in wrappers:
+                            name = wrappers[unit].get((port, index))
+                            if name is None:
+                                if port in used:
+                                    dropped.add((unit, port))
+                                continue
+                        ends[net(bit)].append((unit, name, ports[port]["direction"]))
+            elif cell["type"] in modules:
+                ports = modules[cell["type"]]["ports"]
+                inner = {}
+                for port, bits in cell["connections"].items():
+                    for index, bit in enumerate(bits):
+                        inner_bit = ports[port]["bits"][index]
+                        if not isinstance(inner_bit, str):
+                            inner[inner_bit] = net(bit)
+                walk(cell["type"], path + "/" + name, inner)
+            else:
+                directions = cell.get("port_directions", {})
+                inputs = [net(b) for p, bits in cell["connections"].items()
+                          if directions.get(p) == "input" for b in bits]
+                outputs = [net(b) for p, bits in cell["connections"].items()
+                           if directions.get(p) == "output" for b in bits]
+                if cell["type"] in ("$buf", "$pos"):
+                    for source, sink in zip(inputs, outputs):
+                        if find(sink) != find(source):
+                            alias[find(sink)] = find(source)
+                elif cell["type"] != "$scopeinfo":
+                    glue_cells[(path, cell["type"])] += 1
+                    for sink in outputs:
+                        glue_edges[sink].update(inputs)
+
+    top = modules["btp_top"]
+    for port, info in top["ports"].items():
+        for bit in info["bits"]:
+            direction = "output" if info["direction"] == "input" else "input"
+            ends[("btp_top", bit)].append((TOP, port, direction))
+    walk("btp_top", "btp_top", {})
+
+    merged = collections.defaultdict(set)
+    for net_id, items in ends.items():
+        merged[find(net_id)].update(items)
+    edges = collections.defaultdict(set)
+    for sink, sources in glue_edges.items():
+        edges[find(sink)].update(find(s) for s in sources if not (isinstance(s[0], str) and s[0] == "const"))
+
+    def drivers(net_id, seen):
+        found = {e[:2] for e in merged.get(net_id, ()) if e[2] == "output"}
+        for source in edges.get(net_id, ()):
+            if source not in seen:
+                seen.add(source)
+                found |= drivers(source, seen)
+        return found
+
+    result = collections.defaultdict(set)
+    for net_id, items in merged.items():
+        loads = {e[:2] for e in items if e[2] == "input"}
+        if not loads:
+            continue
+        for driver in drivers(net_id, {net_id}):
+            result[driver] |= loads
+    return result, glue_cells, dropped
+
+
+# -----------------------------------------------------------------------------
+# Delays of the synthesized units
+# -----------------------------------------------------------------------------
+def unit_delays(folder):
+    """Per unit: inputs {bus: (to_flop, to_latch, to_out)}, outputs {bus: (from_reg, from_in)},
+    through {(input bus, output bus): delay}"""
+    delays = {}
+    for unit in UNITS.values():
+        path = pathlib.Path(folder) / f"{unit}.txt"
+        if not path.is_file():
+            raise BudgetError(f"no boundary delays for {unit}")
+        inputs, outputs, through = {}, {}, {}
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if fields[0] == "through" and len(fields) == 4:
+                through[(fields[1], fields[2])] = float(fields[3])
+                continue
+            values = [None if v == "-" else float(v) for v in fields[2:]]
+            if fields[0] == "in" and len(values) == 3:
+                inputs[fields[1]] = values
+            elif fields[0] == "out" and len(values) == 2:
+                outputs[fields[1]] = values
+            else:
+                raise BudgetError(f"unparsed line in {path.name}: {line}")
+        if not outputs:
+            raise BudgetError(f"no outputs in {path.name}")
+        delays[unit] = (inputs, outputs, through)
+    return delays
+
+
+def layout(delay):
+    return 0.0 if delay is None else delay * LAYOUT_SCALE + LAYOUT_EXTRA
+
+
+def level(arrival):
+    for step in OUTPUT_LEVELS:
+        if arrival <= step:
+            return step
+    return int(math.ceil(arrival / 100.0) * 100)
+
+
+# -----------------------------------------------------------------------------
+# Budgets
+# -----------------------------------------------------------------------------
+def generate(conn, delays):
+    """Arrival budget of every unit port, in ps after the clock edge"""
+    loads_of = conn
+    drivers_of = collections.defaultdict(set)
+    for driver, loads in loads_of.items():
+        for load in loads:
+            drivers_of[load].add(driver)
+
+    arrival_in = {}
+    arrival_out = {}
+    for _ in range(len(UNITS) + 2):
+        changed = False
+        for unit, (inputs, outputs, through) in delays.items():
+            for bus in inputs:
+                sources = drivers_of.get((unit, bus), set())
+                value = max([TOP_INPUT + WIRE] + [arrival_out.get(d, TOP_INPUT) + WIRE
+                                                   for d in sources if d[0] != TOP])
+                if arrival_in.get((unit, bus)) != value:
+                    arrival_in[(unit, bus)] = value
+                    changed = True
+            for bus, (from_reg, _) in outputs.items():
+                estimate = max([layout(from_reg)] + [arrival_in[(unit, source)] + layout(delay)
+                                                     for (source, target), delay in through.items()
+                                                     if target == bus])
+                value = level(estimate)
+                if arrival_out.get((unit, bus)) != value:
+                    arrival_out[(unit, bus)] = value
+                    changed = True
+        if not changed:
+            break
+    else:
+        raise BudgetError("budgets did not settle, a combinational loop through units?")
+    return arrival_in, arrival_out
+
+
+def feasibility(delays, arrival_in, arrival_out, conn):
+    """Estimated shortfalls of the budgets against the synthesized delays"""
+    problems = []
+    for unit, (inputs, _, _) in delays.items():
+        for bus, (to_flop, to_latch, _) in inputs.items():
+            start = arrival_in[(unit, bus)]
+            if to_flop is not None and start + layout(to_flop) + FLOP_SETUP > PERIOD - UNCERTAINTY:
+                problems.append((unit, bus, "to flop", start + layout(to_flop) + FLOP_SETUP - PERIOD + UNCERTAINTY))
+            if to_latch is not None and start + layout(to_latch) + LATCH_SETUP > PERIOD - UNCERTAINTY:
+                problems.append((unit, bus, "to latch", start + layout(to_latch) + LATCH_SETUP - PERIOD + UNCERTAINTY))
+    for driver, loads in conn.items():
+        for load in loads:
+            if load[0] == TOP and driver in arrival_out:
+                late = arrival_out[driver] + WIRE - (PERIOD - TOP_OUTPUT)
+                if late > 0:
+                    problems.append((driver[0], driver[1], "to block output " + load[1], late))
+    return problems
+
+
+def write_table(path, arrival_in, arrival_out):
+    lines = ["# Generated by syn/btp_budgets.py from the synthesized layout units and",
+             "# the RTL connectivity. Arrival budget of each unit port in ps after the",
+             "# clock edge: an input is given it as its input delay, and an output must",
+             "# reach its port by it.",
+             "# unit\tdirection\tport\tarrival"]
+    for (unit, bus), value in sorted(arrival_in.items()):
+        lines.append(f"{unit}\tin\t{bus}\t{value:.0f}")
+    for (unit, bus), value in sorted(arrival_out.items()):
+        lines.append(f"{unit}\tout\t{bus}\t{value:.0f}")
+    pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+def read_table(path):
+    table = {}
+    for line in pathlib.Path(path).read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 4 or fields[1] not in ("in", "out"):
+            raise BudgetError(f"unparsed budget line: {line}")
+        table[(fields[0], fields[1], fields[2])] = float(fields[3])
+    return table
+
+
+def check(conn, table):
+    """Every connection between units fits its wire, every connected port has a budget"""
+    failures = []
+    checked = 0
+    for driver, loads in sorted(conn.items()):
+        if driver[0] == TOP:
+            start = TOP_INPUT
+        else:
+            start = table.get((driver[0], "out", driver[1]))
+            if start is None:
+                failures.append(f"no budget for output {driver[0]}.{driver[1]}")
+                continue
+        for load in sorted(loads):
+            if load[1] == "clk":
+                continue
+            if load[0] == TOP:
+                end = PERIOD - TOP_OUTPUT
+            else:
+                end = table.get((load[0], "in", load[1]))
+                if end is None:
+                    failures.append(f"no budget for input {load[0]}.{load[1]}")
+                    continue
+            checked += 1
+            if start + WIRE > end:
+                failures.append(f"{driver[0]}.{driver[1]} at {start:.0f} ps + wire {WIRE} ps "
+                                f"reaches {load[0]}.{load[1]} after its budget of {end:.0f} ps")
+    return checked, failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["generate", "check"])
+    parser.add_argument("--netlist", required=True, help="Yosys JSON of btp_top kept in hierarchy")
+    parser.add_argument("--budgets", required=True, help="budget table")
+    parser.add_argument("--delays", help="folder of boundary delays per unit (generate)")
+    parser.add_argument("--wrappers", nargs="*", default=[],
+                        help="Yosys JSON of each layout wrapper, named btp_pnr_<unit>.json")
+    args = parser.parse_args()
+    try:
+        wrappers = {}
+        for path in args.wrappers:
+            unit = pathlib.Path(path).stem.removeprefix("btp_pnr_")
+            wrappers[unit] = wrapper_map(path, unit)
+        conn, glue, dropped = connections(args.netlist, wrappers)
+        for unit, port in sorted(dropped):
+            print(f"FAIL the layout wrapper of {unit} leaves out its port {port}")
+        for (path, kind), count in sorted(glue.items()):
+            print(f"glue outside the units: {path} {kind} x{count}")
+        if args.mode == "generate":
+            if not args.delays:
+                raise BudgetError("generate needs --delays")
+            delays = unit_delays(args.delays)
+            arrival_in, arrival_out = generate(conn, delays)
+            write_table(args.budgets, arrival_in, arrival_out)
+            for unit, bus, kind, late in feasibility(delays, arrival_in, arrival_out, conn):
+                print(f"estimate short: {unit}.{bus} {kind} by {late:.0f} ps")
+        table = read_table(args.budgets)
+        checked, failures = check(conn, table)
+        for failure in failures:
+            print("FAIL", failure)
+        print(f"BUDGET_CONNECTIONS {checked} checked, {len(failures)} failed")
+        return 1 if failures or dropped or checked == 0 else 0
+    except (BudgetError, OSError, KeyError, ValueError) as error:
+        print(f"FAIL {error}")
+        return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
