@@ -32,6 +32,7 @@ module btp_pnr_ctrl_windows
     output logic [LUT_MEM_ADDR_W-1:0] lut_access_addr,
     output logic [    LUT_WORD_W-1:0] lut_access_wdata,
     input  logic                      lut_access_ack,
+    input  logic                      lut_access_error,
     input  logic [    LUT_WORD_W-1:0] lut_access_rdata,
 
     output logic                       test_access_req,
@@ -47,6 +48,7 @@ module btp_pnr_ctrl_windows
     output logic [RAW_MEM_ADDR_W-1:0] raw_access_addr,
     output logic [    APB_DATA_W-1:0] raw_access_wdata,
     input  logic                      raw_access_ack,
+    input  logic                      raw_access_error,
     input  logic [    APB_DATA_W-1:0] raw_access_rdata,
 
     output logic                      spy_access_req,
@@ -54,6 +56,7 @@ module btp_pnr_ctrl_windows
     output logic [SPY_MEM_ADDR_W-1:0] spy_access_addr,
     output logic [    APB_DATA_W-1:0] spy_access_wdata,
     input  logic                      spy_access_ack,
+    input  logic                      spy_access_error,
     input  logic [    APB_DATA_W-1:0] spy_access_rdata
 );
 
@@ -80,7 +83,9 @@ module btp_pnr_ctrl_windows
   assign {lut_access_req, lut_access_write, lut_access_addr, lut_access_wdata} = {
     lut_access.req, lut_access.write, lut_access.addr, lut_access.wdata
   };
-  assign {lut_access.ack, lut_access.rdata} = {lut_access_ack, lut_access_rdata};
+  assign {lut_access.ack, lut_access.error, lut_access.rdata} = {
+    lut_access_ack, lut_access_error, lut_access_rdata
+  };
 
   assign {test_access_req, test_access_write, test_access_addr, test_access_wdata} = {
     test_access.req, test_access.write, test_access.addr, test_access.wdata
@@ -92,12 +97,16 @@ module btp_pnr_ctrl_windows
   assign {raw_access_req, raw_access_write, raw_access_addr, raw_access_wdata} = {
     raw_access.req, raw_access.write, raw_access.addr, raw_access.wdata
   };
-  assign {raw_access.ack, raw_access.rdata} = {raw_access_ack, raw_access_rdata};
+  assign {raw_access.ack, raw_access.error, raw_access.rdata} = {
+    raw_access_ack, raw_access_error, raw_access_rdata
+  };
 
   assign {spy_access_req, spy_access_write, spy_access_addr, spy_access_wdata} = {
     spy_access.req, spy_access.write, spy_access.addr, spy_access.wdata
   };
-  assign {spy_access.ack, spy_access.rdata} = {spy_access_ack, spy_access_rdata};
+  assign {spy_access.ack, spy_access.error, spy_access.rdata} = {
+    spy_access_ack, spy_access_error, spy_access_rdata
+  };
 
   // ---------------------------------------------------------------------------
   // Unit
