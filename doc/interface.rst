@@ -688,15 +688,15 @@ re-lock is near. A copy cycle carries no word when it follows an accepted
 resync at the ports, when a raw history read takes it as its cycle
 ``A + 11`` (section Freeze), or when the raw history writes a beat in it. A
 write meets a copy cycle only after a re-locking strobe in cycle ``t`` from
-``T(n) + 1`` to ``T(n) + BEATS``, where ``n`` is the crossing cut. The copy
-cycle ``t + 1`` then carries no word when beat ``t - T(n) - 1`` of ``n`` is
-written, which is when the history records ``n`` and the beat has an enabled
-channel. In the small build ``t + 1`` is thus ``T(n) + 2`` or ``T(n) + 3``, and
-in the large build one of ``T(n) + 2`` to ``T(n) + 9``. Every other copy cycle
-carries one word of the oldest event not yet copied, ``BEATS`` words for an
-event with ``N`` at most 4 and ``2 x BEATS`` otherwise, from the first copy
-cycle at or after ``T(a) + 2``. While
-``STATUS.RAW_FROZEN`` is clear, an event also waits until a crossing at or
+``T(n) + 1`` to ``T(n) + BEATS``, where ``n`` is the last crossing started
+before ``t``. The copy cycle ``t + 1`` then carries no word when beat
+``t - T(n) - 1`` of ``n`` is written, which is when the history records ``n``
+and the beat has an enabled channel. In the small build ``t + 1`` is thus
+``T(n) + 2`` or ``T(n) + 3``, and in the large build one of ``T(n) + 2`` to
+``T(n) + 9``. Every other copy cycle carries one word of the oldest event not
+yet copied, ``BEATS`` words for an event with ``N`` at most 4 and
+``2 x BEATS`` otherwise, from the first copy cycle at or after ``T(a) + 2``.
+While ``STATUS.RAW_FROZEN`` is clear, an event also waits until a crossing at or
 after its last crossing ``x`` has been recorded whole since the last core
 reset or unfreeze, which for ``x`` itself is from ``T(x) + BEATS + 2``. An
 event counts as copied from cycle ``C + 3``, where ``C`` is the copy cycle of
