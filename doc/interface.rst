@@ -743,8 +743,9 @@ an event that finds the readout idle, the cycles from which its header slot and
 its first data slot are ready are exact. An event accepted in crossing ``a``
 finds the readout idle when every earlier event has had its last slot in a
 frame whose ``frame_start - 3`` is before ``T(a)``, every crossing of the event
-is recorded, and no resync or core reset comes before its first data slot is
-sent. The cycles are found as follows.
+is recorded, and no resync, re-locking strobe or core reset comes after
+``T(a)`` and before its first data slot is sent. The cycles are found as
+follows.
 
 #. The copy cycles are ``T(m) - 1``, ``T(m)`` and ``T(m) + 1`` of every
    crossing ``m``, and the drain cycles are ``T(m) + 4`` to ``T(m) + 11``.
