@@ -548,14 +548,20 @@ cycle of ``raw_ctrl.accept`` it is the sequence number of crossing ``a``.
 Writes use the stage-A phases 1 to ``BEATS``. The other phases are copy
 phases (``is_copy_phase``). A copy read is issued by the readout in a copy
 phase, with ``hist.read_addr = {pos, beat}`` (the beat in the low
-``BEAT_IDX_W`` bits), and its data is on ``hist.read_data`` ``HIST_READ_LAT`` = 2 cycles
-later, with zeros for a word whose map bit is clear. A crossing is recorded
-once its last beat is written, and ``last_seq`` then names it. ``first_seq`` is
-the first crossing recorded since ``rst_n`` or the last unfreeze, held at
-most 255 crossings behind ``last_seq`` because older crossings have left the
-ring, and
-``any_recorded`` tells that ``first_seq`` and ``last_seq`` are valid.
-The crossing number for ``RAW_POS`` is registered with each beat, because a
+``BEAT_IDX_W`` bits), and its data is on ``hist.read_data``
+``HIST_READ_LAT`` = 2 cycles later, with zeros for a word whose map bit is
+clear. A re-lock in phases 1 to ``BEATS`` starts phase 0 while the last beat
+of the cut crossing is still in the beat register, so that beat is written in
+a copy phase. ``hist.copy_hold`` is therefore high in every write cycle
+(``write_q``), and the readout gives up that copy slot. The RAM port gives
+the write priority, and a copy read in that cycle would put a word that was
+never read into the derandomizer. The word moves to the next copy slot.
+
+A crossing is recorded once its last beat is written, and ``last_seq`` then
+names it. ``first_seq`` is the first crossing recorded since ``rst_n`` or the
+last unfreeze, held at most 255 crossings behind ``last_seq`` because older
+crossings have left the ring, and ``any_recorded`` tells that ``first_seq``
+and ``last_seq`` are valid. The crossing number for ``RAW_POS`` is registered with each beat, because a
 re-lock right after the last beat has the timer on the next crossing when
 that beat is written. For the same reason beat 0 of the re-locking crossing
 can arrive in the cycle in which a freeze stops, and it is not captured.
@@ -580,8 +586,8 @@ lets such a read through to the new recording.
 Re-locks can keep the timer in the copy phases for as long as they come, so a
 read also counts its wait in ``access_wait_q``. A read that has found no write
 phase by the cycle before ``A + RAW_TAKE_MAX`` (``RAW_TAKE_MAX`` = 11) sets
-``access_force_q``, which grants it in the next cycle. The same flop drives
-``hist.copy_hold``, which removes that cycle from the copy slots of the
+``access_force_q``, which grants it in the next cycle. The same flop also
+drives ``hist.copy_hold``, which removes that cycle from the copy slots of the
 readout, so the forced read never meets a copy read. Without a re-lock a write
 phase comes within ``12 - BEATS`` cycles, so the force never acts and the copy
 engine loses no slot. Both

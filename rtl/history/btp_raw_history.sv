@@ -327,8 +327,13 @@ module btp_raw_history
   // ---------------------------------------------------------------------------
   // SRAM port
   // ---------------------------------------------------------------------------
-  // Writes own stage-A phases 1 to BEATS. Copy reads come in the other
-  // phases and APB reads take free write phases, so the three never meet.
+  // Writes own stage-A phases 1 to BEATS, copy reads come in the other
+  // phases and APB reads take free write phases.
+  //
+  // A re-lock in phases 1 to BEATS brings phase 0 while the last beat of the
+  // cut crossing is still in the beat register, so its write lands in a copy
+  // phase. The copy engine is held off every write cycle to keep it from
+  // taking the RAM output of a cycle that the write owns.
   //
   // APB reads are granted only while frozen. Once recording restarts, the
   // write phases are taken by beats, so a read still waiting then is refused
@@ -379,7 +384,7 @@ module btp_raw_history
     end
   end
 
-  assign copy_hold   = access_force_q;
+  assign copy_hold   = access_force_q || write_q;
 
   // A word whose map bit is clear reads as zero without a RAM access
   assign sram_enable = write_q || ((read_req || (access_grant && access_in_range)) && map_bit);

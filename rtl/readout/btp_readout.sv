@@ -29,7 +29,8 @@ module btp_readout
   // Copy reads use phases 9, 10 and 0 in both builds, so their writes land in
   // phases 0 to 2 and the drain owns the port in phases 3 to 10. A re-lock
   // only moves the phase to 0, which keeps a write out of the drain phases.
-  // A history read that has waited its longest takes the slot from the copy.
+  // The history takes the slot from the copy for a read that has waited its
+  // longest and for a beat write after a re-lock.
   localparam logic [PHASE_W-1:0] COPY_PHASE_FIRST = PHASE_W'(PHASES - 2);
   localparam logic [PHASE_W-1:0] DRAIN_PHASE_FIRST = PHASE_W'(HIST_READ_LAT + 1);
 

@@ -424,6 +424,13 @@ module btp_history_checker
   a_raw_read_needs_map_bit :
   assert property (raw_enable && !raw_write |-> raw_map_bit);
 
+  // Copy reads and beat writes share the port
+  a_raw_copy_not_with_write :
+  assert property (!(read_req && raw_write));
+
+  a_raw_write_holds_copy :
+  assert property (raw_write |-> copy_hold);
+
   // Beat 0 of a crossing leaves no other map bit of its row set, so the beats
   // that a re-lock cuts off read as zero
   logic                  raw_row_start_q;
