@@ -801,17 +801,20 @@ of the following table.
    * - 64
      - A ``STATUS`` read set up in a cycle with ``rst_n`` low returns the
        frozen flags set, where the model has them clear. The specification
-       gives no cycle from which ``rst_n`` clears them.
+       gave no cycle from which ``rst_n`` clears them.
      - Minor
-     - Not fixed. The rule is open.
+     - The specification (section STATUS fields) now clears them from the
+       cycle after the first cycle of ``rst_n`` low, which the RTL does. The
+       model is not yet changed.
      - ``soak`` small seed 149 (8,000 crossings)
    * - 65
      - A bank-swap request in the cycle of a resync applies to a crossing
        that the re-lock keeps from the FIR engines in the design, while the
-       model moves it to the re-locking crossing. The specification does
+       model moves it to the re-locking crossing. The specification did
        not say whether such a crossing takes a swap.
      - Minor
-     - Not fixed. The rule is open.
+     - The specification (section Coefficient banks) now gives the RTL's
+       rule. The model is not yet changed.
      - ``soak`` small seed 175 (8,000 crossings)
    * - 66
      - The soak test raises "access queued too late" after a re-lock by an

@@ -150,9 +150,30 @@ configuration tile for the 64 channels. The FIR array, the ingress and control
 are laid out by their parts, and their parents and `btp_top` hold wiring only,
 apart from the gates in `btp_control` that add a refused test-memory access to
 the APB response (one gate per PRDATA bit and three for the handshake). A unit
-with interface ports gets a wrapper with flat ports in `syn/pnr/`. Port delays
-are taken from the clock at one register of the unit, because the flops on the
-other side of the ports sit on the same clock tree. `make pnr` runs the units
+with interface ports gets a wrapper with flat ports in `syn/pnr/`.
+
+Many unit ports are driven or read through logic, and some signals pass
+through two or three units in one cycle, so every unit port has an arrival
+budget in `syn/btp_budgets.tsv`, in ps after the clock edge. An input takes
+its budget as its input delay, and an output must reach its port by its
+budget, so each layout meets its own share. `make -C syn budget-check`, which
+`make pnr` runs first, reads the connectivity of the whole block from the RTL
+and fails unless every connection between two units, or between a unit and a
+block port, leaves 150 ps for the wire between them, and unless every port
+that a unit uses is a port of its layout wrapper. The block ports get 450 ps
+outside the block on each side. Every unit output changes no earlier than
+25 ps after the edge, which every unit input assumes for hold. Port delays
+are taken from the clock at a first-level sink of the tree, the first ungated
+register by name or else the first clock gate, because the flops across the
+ports sit on the same clock tree. `make -C syn budgets` draws the table again
+from every unit synthesized alone (`btp_boundary.tcl` gives its port delays).
+It sets each output to the delay of its unit's synthesized netlist, grown by
+10 % and 30 ps for layout and rounded up to 100 ps, and each input to the
+latest output that drives it plus the wire, and it prints the inputs whose
+estimated paths then overrun the cycle. The chip assembling the units must
+keep every connection between two units within the 150 ps of wire.
+
+`make pnr` runs the units
 of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
 The default list covers the whole large build, except that the FIR feed is
 laid out at the small build's size (below), and `make -C syn pnr-size` gives
@@ -262,10 +283,10 @@ machine stopped for lack of memory is not counted as an attempt.
 | Issue | Reason |
 |---|---|
 | Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures are frozen flags read while `rst_n` is low (small seed 149, large seed 33, rule open), a bank swap at a re-lock (small seed 175, rule open), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. Design review, section Review of the layout and the wide soak runs, gives the classes. The crossing counts were chosen so that both runs end in about 40 minutes on a shared machine. |
-| `MISALIGNED` from a BCR just before `rst_n` | A misaligned BCR in the last cycle before a one-cycle `rst_n` sets `MISALIGNED` in the model's frames from the locking crossing on, where the RTL leaves it clear (small soak seed 13 at 15,000 crossings, frame at cycle 18,712). The specification sets the bit two cycles after the BCR and clears the flags with `rst_n`, gives the event the win over a W1C clear in one cycle, and says nothing of `rst_n` against a set still on its way. No rule was written and the model was not changed. |
-| Frozen flags read while `rst_n` is low | A `STATUS` read set up in a cycle with `rst_n` low returns the frozen flags still set, where the model has them clear (small soak seed 149 and large seed 33). The specification gives no cycle from which `rst_n` clears these flags, so neither side is shown wrong. |
+| `MISALIGNED` from a BCR just before `rst_n` | A misaligned BCR in the last cycle before a one-cycle `rst_n` sets `MISALIGNED` in the model's frames from the locking crossing on, where the RTL leaves it clear (small soak seed 13 at 15,000 crossings, frame at cycle 18,712). The interface specification (section Clocks and resets) now has the timing commands ignored in the last cycle before `rst_n` falls, so the RTL is right and the model is wrong. The model was not changed. |
+| Frozen flags read while `rst_n` is low | A `STATUS` read set up in a cycle with `rst_n` low returns the frozen flags still set, where the model has them clear (small soak seed 149 and large seed 33). The interface specification (section STATUS fields) now clears them from the cycle after the first cycle of `rst_n` low, and the raw-path fields of a read take their setup-cycle value, so a read set up in that first cycle returns them set. The model clears them at once and was not changed. |
 | Soak test error after an early re-lock | In large soak seeds 170 and 188 (3,000 crossings) the soak test stops with "access queued too late" after a re-lock by an early strobe, while it settles an unfreeze. The design and the model are not involved, and the call that raises it was not traced. |
-| Bank swap for a crossing kept from the FIR engines | In large soak seed 109 (10,000 crossings) a swap request at `T(n) + 3` is followed by a re-lock at `T(n) + 4`, which keeps crossing `n` from the FIR engines, and by a second request in `T(n) + 5`. The RTL swaps for `n` and again for the re-locking crossing, so the frame of that crossing carries `BANK` 0 (cycle 11,375). The model never lets a crossing removed by the re-lock take its bank, carries the first request to the re-locking crossing and drops the second, and expects 1. The specification applies a request to the first crossing `n` with `T(n) + 3` at or after its access cycle and does not move it when `n` is kept from the engines, so the model is wrong here. It was found at the end of the work and is not yet fixed. Small soak seed 175 (8,000 crossings) shows a related case: a request in the cycle of a resync applies in the design to the crossing that the re-lock keeps from the engines, and the model moves it to the re-locking crossing. The specification does not say whether such a crossing takes a swap. |
+| Bank swap for a crossing kept from the FIR engines | In large soak seed 109 (10,000 crossings) a swap request at `T(n) + 3` is followed by a re-lock at `T(n) + 4`, which keeps crossing `n` from the FIR engines, and by a second request in `T(n) + 5`. The RTL swaps for `n` and again for the re-locking crossing, so the frame of that crossing carries `BANK` 0 (cycle 11,375), where the model expects 1. In small soak seed 175 (8,000 crossings) a request in the cycle of a resync applies in the design to the crossing that the re-lock keeps from the engines, and the model moves it to the re-locking crossing. The interface specification (section Coefficient banks) now moves a swap to the re-locking crossing only when the strobe comes from `T(n) + 1` to `T(n) + 3`, and crossing `n` keeps it with the strobe at `T(n) + 4`, so the model is wrong in both seeds. It was not changed. |
 | Cover point of an unfreeze at a re-lock with a dropped accept missed | `cov_unfreeze_at_relock_accept_dropped` is hit by no test in either build, so that corner of the raw unfreeze is not reached. An unfreeze at a re-locking phase 0 without the drop is reached. The miss is listed for `make coverage`. |
 | Soak checks left open | The soak test sends every case for which the specification now gives a rule (section Freeze), with a cover point for each. A raw trigger sent while an unfreeze waits is settled in the model only when the soak test reads back the crossing with which recording restarted, so a directed test that sends one without that read-back leaves it unchecked without a report. Restart crossings that two crossing starts close together after a re-lock make ambiguous are left unchecked. An accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write occurs 0 to 5 times a seed, and no directed test aims at the exact cycle boundary of the rule that an unfreeze acts only when `STATUS.RAW_FROZEN` is set. The soak keeps the plusargs `+soak_no_resume_accepts` and `+soak_no_unlocked_triggers`, which leave out the two cases that the design got wrong before the fixes of the design review (rows 53 and 54). |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
