@@ -124,6 +124,13 @@ lanes are idle. A frame in progress when ``rst_n`` falls is cut. After
 ``rst_n`` rises, the block waits for a strobe to lock the timer (section
 Crossing timing).
 
+The core memories are the calibration LUT, the test memory and the two
+histories. An APB access to one of them whose setup cycle has ``rst_n`` low
+completes with PSLVERR in its first access cycle. An access that is past its
+setup cycle and has not completed when ``rst_n`` falls completes with PSLVERR
+in the first cycle with ``rst_n`` low, whatever cycle its completion was due
+in, and a read then returns zero.
+
 While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
 transfer completes. A transfer in progress when ``presetn`` falls is lost and
 must be started again. A transfer lost in its first access cycle may already
@@ -851,10 +858,9 @@ resets. Any other access
 has ``pready`` high at most 4 cycles after its first access cycle, and a write
 is complete when ``pready`` rises. An access that is not refused reads or
 writes its word before the first played beat of a later run is read, so that
-run plays every word written by it. An access in flight when ``rst_n`` falls
-completes with PSLVERR in the first cycle of the reset, and the word it writes
-holds its old or its new value. The test memory is not reset and holds
-undefined data until written.
+run plays every word written by it. A write cut by ``rst_n`` (section Clocks
+and resets) leaves its word with its old or its new value. The test memory is
+not reset and holds undefined data until written.
 
 A test pulse in the crossing in which a resync re-locks the timer starts its
 run with the re-locking crossing ``r`` when ``T(r)`` is at or after
@@ -868,11 +874,14 @@ Registers
 =========
 
 The APB slave decodes a 20-bit byte address. Every access is 32 bits wide.
-Register accesses complete with ``pready`` high in the first access cycle.
-Unmapped or unaligned addresses, writes to read-only registers and out-of-range
-values complete with ``pslverr`` high and change nothing. Reserved bits read as
-zero and are ignored on writes. A write takes effect at the end of its access
-cycle, and a read returns the value the register holds in its access cycle.
+A read of a channel register or a coefficient tap completes with ``pready``
+high in the second access cycle, after one wait state. Every other register
+access completes with ``pready`` high in the first access cycle. Unmapped or
+unaligned addresses, writes to read-only registers and out-of-range values
+complete with ``pslverr`` high in the first access cycle and change nothing.
+Reserved bits read as zero and are ignored on writes. A write takes effect at
+the end of its access cycle, and a read returns the value the register holds
+in its first access cycle.
 The fields that the raw path owns (``STATUS.RAW_FROZEN``, ``STATUS.SPY_FROZEN``,
 ``EVENT_NUM``, ``RAW_POS`` and ``SPY_POS``) return their value in the setup
 cycle of the read, one cycle earlier.
