@@ -44,17 +44,14 @@ listed in the following table.
    ``btp_fir_array``  ``u_feed``                          ``btp_fir_feed``         Channel enables, sample windows, schedule, job
                                                                                    selection, result tags
    \                  ``g_engine[e].u_engine``, 12 (3)    ``btp_fir_engine``       One engine
-   ``btp_control``    ``u_apb``                           ``btp_ctrl_apb``         APB slave, OR of the tile read words
+   ``btp_control``    ``u_apb``                           ``btp_ctrl_apb``         APB slave, tile read select, OR of the tile
+                                                                                   read words
    \                  ``u_windows``                       ``btp_ctrl_windows``     Memory windows, four ``btp_ctrl_mem_port``
    \                  ``u_regs``                          ``btp_ctrl_regs``        Global configuration registers, scrub
    \                  ``g_tile[c].u_tile``, 64 (16)       ``btp_ctrl_tile``        Configuration of channel ``c``
    \                  ``u_status``                        ``btp_status_regs``      Overflow flag and count, bank-swap request
    \                  ``u_timer``                         ``btp_xing_timer``       Crossing timer, command decode, frame queue
    =================  ==================================  =======================  ===============================================
-
-The only logic left in ``btp_control`` itself adds a refused test-memory access
-to the registered APB response of the slave (section Memory windows and
-responses).
 
 The leaf wrappers hold everything that depends on the technology. They are
 listed in the following table.
@@ -408,7 +405,8 @@ Control
 =======
 
 The control unit has six parts. The APB slave (``u_apb``) decodes the
-register map and registers the read data in the setup cycle. The memory
+register map and registers the read data, in the setup cycle for a global
+register and in the first access cycle for a channel tile. The memory
 windows (``u_windows``) decode the LUT, test-memory and history windows and
 pass each access over its ``btp_mem_if``. The global configuration registers
 (``u_regs``) hold every field that is not per channel in a ``btp_tmr_reg``,
@@ -439,8 +437,8 @@ Each tile decodes its own channel from the register index.
    Write         Access cycle    ``channel_write``, ``coef_write``, ``write_index``
                                  (index registered in the setup cycle),
                                  ``write_data`` (``pwdata``)
-   Read          Setup cycle     ``channel_read``, ``coef_read``, ``read_index``
-                                 (from ``paddr``)
+   Read          First access    ``channel_read``, ``coef_read``, ``read_index``
+                 cycle           (registered in the setup cycle)
    Scrub         Every 1,024     ``scrub`` from ``u_regs``, one ``mismatch`` per
                  cycles          tile back to it
    ============  ==============  ================================================
@@ -449,12 +447,16 @@ The taps of one bank share one register, so a tap write merges the written
 tap into the voted set of that bank inside the tile. Each tile returns one
 32-bit read word, which is zero unless the tile is addressed by a register
 read, and the slave ORs the words of all tiles into its read data.
-This path runs from ``paddr`` in the setup cycle to the read-data register
-and is about as deep as a 64-way multiplexer: a 6-bit compare, a 16-way tap
-select and a 64-input OR. It cannot take a register stage, because a register
-read completes in its first access cycle. ``u_regs`` ORs the tile mismatches
-with those of the global registers, so a scrub that finds a mismatch anywhere
-counts once.
+The slave decodes the read in the setup cycle and loads the select into flops
+at its end. The tiles answer in the first access cycle, and the OR of their
+words is registered at the end of it, so a channel or coefficient read has one
+wait state. The path from the select flops through a tile and back is about
+as deep as a 64-way multiplexer (a 6-bit compare, a 16-way tap select and a
+64-input OR), and it crosses the block between separately laid out units. The
+select flops load only on a tile read and the index flops are clock-gated by
+it, so the tile read logic is still on other accesses. ``u_regs`` ORs the
+tile mismatches with those of the global registers, so a scrub that finds a
+mismatch anywhere counts once.
 
 Memory windows and responses
 ----------------------------
@@ -464,9 +466,14 @@ The LUT, the test memory and the two histories share one port module,
 in the setup cycle. The other ports check in the first access cycle whether
 the access is allowed (history frozen, or no playback run for the test memory). A refused
 history read completes with PSLVERR in the next cycle. A refused test-memory
-access, and one in flight when ``rst_n`` falls, completes with PSLVERR in the
-same cycle, so ``play.running`` and ``rst_n`` reach ``pready`` and ``pslverr``
-through gates after the response register. The request is reset by ``rst_n``
+access completes with PSLVERR in the same cycle. The slave marks a memory
+transfer busy from the end of its setup cycle to its ``pready``, and a busy
+transfer completes with PSLVERR and zero data in the first cycle with
+``rst_n`` low. A completion already loaded into the response register is then
+dropped. The flag is kept in the slave, because a port clears its own busy
+state when it hands its completion over, one cycle before ``pready``.
+``play.running`` and ``rst_n`` thus reach ``pready``, ``pslverr`` and
+``prdata`` through gates after the response register. The request is reset by ``rst_n``
 only, so a request cut by ``presetn`` still runs to its acknowledge, and the
 next access to that memory waits for it. The waiting access launches in the
 first cycle with the old request low and checks again in that cycle whether it is

@@ -829,7 +829,11 @@ helper invariants it needs are proved in the same task.
        test-memory access is refused in its first access cycle during a run or
        while ``rst_n`` is low, completes within 4 cycles otherwise, counted as
        in section Clocks and resets of the interface specification, and the
-       test memory acknowledges a request 2 cycles after it rises. Task
+       test memory acknowledges a request 2 cycles after it rises. A memory
+       access whose setup cycle has ``rst_n`` low completes with PSLVERR in
+       its first access cycle, and one in flight when ``rst_n`` falls
+       completes with PSLVERR and zero data in that cycle. A channel or
+       coefficient read completes in its second access cycle. Task
        ``apb`` runs a master that starts from idle with a setup phase, task
        ``apb_restart`` one whose setup phase can be the first cycle after
        ``presetn`` rises.
@@ -873,8 +877,12 @@ is lost.
      - Assumptions
    * - ``control response``
      - A register or unmapped address completes in its first access cycle
-       (``a_register_response``).
+       (``a_register_response``), except a channel or coefficient read.
      - 0 cycles
+     - APB master rules only.
+   * - ``control response``
+     - A channel or coefficient read completes (``a_tile_response``).
+     - 1 cycle
      - APB master rules only.
    * - ``control response``
      - A calibration LUT access completes (``a_lut_response``).
@@ -969,8 +977,10 @@ The copy bound of 14 crossings assumes that crossing a + 1 is recorded. The
 48-crossing bound of the large build is checked in simulation only.
 
 The bounds are also written as concurrent SVA in the bound checkers:
-``a_apb_register_in_time``, ``a_apb_ready_in_time`` (16 cycles for every
-transfer) and ``a_test_ready_in_time`` (4 cycles) in ``btp_control_checker``,
+``a_apb_register_in_time`` (first access cycle), ``a_apb_tile_read_wait``
+(second access cycle for a channel or coefficient read),
+``a_apb_ready_in_time`` (16 cycles for every transfer) and
+``a_test_ready_in_time`` (4 cycles) in ``btp_control_checker``,
 and ``a_slot_supply`` in ``btp_readout_checker``, which checks takes one
 crossing apart. The two checker bounds of the APB slave are counted as in
 ``control response_cut``. A request that is high in a cycle with ``presetn``
@@ -1007,6 +1017,18 @@ the proof task or run on that copy.
    * - ``control response``
      - ``btp_ctrl_apb``: only register writes get a response
      - ``a_register_response`` fails
+   * - ``control response``
+     - ``btp_ctrl_apb``: a channel or coefficient read never gets its
+       response
+     - ``a_tile_response`` fails
+   * - ``control apb``
+     - ``btp_ctrl_apb``: a channel or coefficient read completes in its
+       first access cycle
+     - ``a_tile_read_wait`` fails
+   * - ``control apb``
+     - ``btp_ctrl_apb``: ``memory_abort`` tied to 0, so a memory transfer
+       completes by its window port alone when ``rst_n`` falls
+     - ``a_memory_abort`` fails
    * - ``control response_cut``
      - The same ``btp_ctrl_mem_port`` fault
      - ``a_response_after_cut`` fails

@@ -307,8 +307,7 @@ module btp_apb_formal
   // ---------------------------------------------------------------------------
   // Memory windows
   // ---------------------------------------------------------------------------
-  // The slave and its windows are joined as in btp_control, with a refused
-  // test-memory access completing beside the registered response.
+  // The slave and its windows are joined as in btp_control
   logic                  window_hit;
   logic                  window_fault;
   logic                  window_start;
@@ -316,10 +315,6 @@ module btp_apb_formal
   logic                  window_error;
   logic [APB_DATA_W-1:0] window_rdata;
   logic                  window_refused;
-  logic                  apb_ready;
-  logic                  apb_error;
-  logic [APB_DATA_W-1:0] apb_rdata;
-  logic                  refuse_now;
 
   btp_ctrl_windows u_windows (
       .clk        (clk),
@@ -346,11 +341,6 @@ module btp_apb_formal
       .spy_access (spy_access.master)
   );
 
-  assign refuse_now = presetn && window_refused;
-  assign pready     = apb_ready || refuse_now;
-  assign pslverr    = apb_error || refuse_now;
-  assign prdata     = refuse_now ? '0 : apb_rdata;
-
   // ---------------------------------------------------------------------------
   // Slave
   // ---------------------------------------------------------------------------
@@ -363,15 +353,16 @@ module btp_apb_formal
       .pwrite               (pwrite),
       .paddr                (paddr),
       .pwdata               (pwdata),
-      .prdata               (apb_rdata),
-      .pready               (apb_ready),
-      .pslverr              (apb_error),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
       .window_hit           (window_hit),
       .window_fault         (window_fault),
       .window_start         (window_start),
       .window_done          (window_done),
       .window_error         (window_error),
       .window_rdata         (window_rdata),
+      .window_refused       (window_refused),
       .raw_frozen           (raw_frozen_in),
       .spy_frozen           (spy_frozen_in),
       .event_num            ('0),
@@ -513,10 +504,12 @@ module btp_apb_formal
   // Response time
   // ---------------------------------------------------------------------------
   // Waited cycles of the transfer, 0 in its first access cycle. The limits
-  // are those of the address map, and an address outside the memories must
-  // complete in its first access cycle.
+  // are those of the address map. A channel or coefficient read completes in
+  // its second access cycle, and every other address outside the memories in
+  // its first.
   localparam int unsigned WAIT_W = 5;
   localparam int unsigned REGISTER_WAIT = 0;
+  localparam int unsigned TILE_WAIT = 1;
   localparam int unsigned LUT_WAIT = 16;
   localparam int unsigned TEST_WAIT = 4;
   localparam int unsigned HISTORY_WAIT = 16;
@@ -536,11 +529,15 @@ module btp_apb_formal
   logic lut_window;
   logic test_window;
   logic history_window;
+  logic tile_read;
   logic behind_q;
 
   assign lut_window     = (paddr[19:18] == 2'b01);
   assign test_window    = (paddr[19:14] == 6'b10_0000);
   assign history_window = (paddr[19:17] == 3'b101) || (paddr[19:16] == 4'hC);
+  assign tile_read      = !pwrite && (paddr[1:0] == 2'b00)
+                       && (((paddr[19:12] == 8'h01) && (paddr[11:2] < 10'(NUM_CHANNELS)))
+                           || ((paddr[19:12] == 8'h02) && (7'(paddr[10:5]) < 7'(NUM_CHANNELS))));
 
   always_comb begin
     if (lut_window) begin
@@ -549,6 +546,8 @@ module btp_apb_formal
       wait_limit = WAIT_W'(TEST_WAIT);
     end else if (history_window) begin
       wait_limit = WAIT_W'(HISTORY_WAIT);
+    end else if (tile_read) begin
+      wait_limit = WAIT_W'(TILE_WAIT);
     end else begin
       wait_limit = WAIT_W'(REGISTER_WAIT);
     end
@@ -625,6 +624,31 @@ module btp_apb_formal
   end
 
   // ---------------------------------------------------------------------------
+  // Core-memory transfers in reset
+  // ---------------------------------------------------------------------------
+  // A memory transfer whose setup cycle has rst_n low completes with PSLVERR
+  // in its first access cycle, and one not yet completed when rst_n falls
+  // completes with PSLVERR and zero data in that cycle.
+  logic memory_window;
+  logic memory_pending_q;
+  logic setup_in_reset_q;
+
+  assign memory_window = lut_window || test_window || history_window;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      memory_pending_q <= 1'b0;
+    end else if (setup_cycle) begin
+      memory_pending_q <= memory_window;
+    end else if (completion) begin
+      memory_pending_q <= 1'b0;
+    end
+    if (setup_cycle) begin
+      setup_in_reset_q <= memory_window && !rst_n;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Memory acknowledge times
   // ---------------------------------------------------------------------------
   // The LUT and the histories acknowledge a request at most ACK_MAX cycles
@@ -684,6 +708,8 @@ module btp_apb_formal
       assert (!(in_access && behind_q) || pready || (limit_wait_q < wait_limit));
 `else
       a_register_response : assert (!(in_access && (wait_limit == '0)) || pready);
+      a_tile_response :
+      assert (!(in_access && tile_read) || pready || (access_wait_q < wait_limit));
       a_lut_response :
       assert (!(in_access && lut_window && !behind_q) || pready || (access_wait_q < wait_limit));
       a_test_response :
@@ -694,6 +720,12 @@ module btp_apb_formal
 `endif
 `else
       a_test_refused : assert (!test_first_cycle || (rst_n && !playing) || (pready && pslverr));
+      a_memory_setup_in_reset :
+      assert (!(in_access && (access_wait_q == '0) && setup_in_reset_q) || (pready && pslverr));
+      a_memory_abort :
+      assert (!(in_access && memory_pending_q && !rst_n) || (pready && pslverr && (prdata == '0)));
+      a_tile_read_wait :
+      assert (!(in_access && tile_read) || (pready == (access_wait_q == WAIT_W'(TILE_WAIT))));
       a_test_in_time :
       assert (!test_access_cycle || (limit_wait_q < WAIT_W'(TEST_WAIT)) || pready);
       a_test_ack_time : assert (!test_req || test_ack || (test_age_q < WAIT_W'(TEST_ACK_MAX)));

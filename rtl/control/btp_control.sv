@@ -109,9 +109,6 @@ module btp_control
   logic                                    window_error;
   logic [  APB_DATA_W-1:0]                 window_rdata;
   logic                                    window_refused;
-  logic                                    apb_ready;
-  logic                                    apb_error;
-  logic [  APB_DATA_W-1:0]                 apb_rdata;
 
   // ---------------------------------------------------------------------------
   // APB slave
@@ -125,15 +122,16 @@ module btp_control
       .pwrite               (pwrite),
       .paddr                (paddr),
       .pwdata               (pwdata),
-      .prdata               (apb_rdata),
-      .pready               (apb_ready),
-      .pslverr              (apb_error),
+      .prdata               (prdata),
+      .pready               (pready),
+      .pslverr              (pslverr),
       .window_hit           (window_hit),
       .window_fault         (window_fault),
       .window_start         (window_start),
       .window_done          (window_done),
       .window_error         (window_error),
       .window_rdata         (window_rdata),
+      .window_refused       (window_refused),
       .raw_frozen           (raw_ctrl.raw_frozen),
       .spy_frozen           (raw_ctrl.spy_frozen),
       .event_num            (raw_ctrl.event_num),
@@ -240,15 +238,6 @@ module btp_control
       .raw_access (raw_access),
       .spy_access (spy_access)
   );
-
-  // A refused test-memory access completes in the cycle it is refused, beside
-  // the registered response of the slave
-  logic refuse_now;
-
-  assign refuse_now = presetn && window_refused;
-  assign pready     = apb_ready || refuse_now;
-  assign pslverr    = apb_error || refuse_now;
-  assign prdata     = refuse_now ? '0 : apb_rdata;
 
   // ---------------------------------------------------------------------------
   // Global configuration registers

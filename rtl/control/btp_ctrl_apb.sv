@@ -29,6 +29,7 @@ module btp_ctrl_apb
     input logic                  window_done,
     input logic                  window_error,
     input logic [APB_DATA_W-1:0] window_rdata,
+    input logic                  window_refused,
 
     // Raw-path status
     input logic                   raw_frozen,
@@ -94,7 +95,7 @@ module btp_ctrl_apb
     output logic [TEST_XING_W-1:0] write_last_xing,
     output logic                   write_loop,
 
-    // Channel tiles: writes in the access cycle, reads in the setup cycle
+    // Channel tiles: writes in the access cycle, reads in the first access cycle
     output logic                                    channel_write,
     output logic                                    coef_write,
     output logic [     INDEX_W-1:0]                 write_index,
@@ -374,12 +375,46 @@ module btp_ctrl_apb
     endcase
   end
 
-  // Channel and coefficient registers, from the word of the addressed tile
+  // ---------------------------------------------------------------------------
+  // Tile read select
+  // ---------------------------------------------------------------------------
+  // The select goes out to the tiles from flops loaded at the end of the setup
+  // cycle, because the path from paddr to every tile and back cannot close in
+  // one cycle. The read then takes one wait state.
+  logic                  tile_read;
+  logic                  channel_read_q;
+  logic                  coef_read_q;
+  logic                  tile_read_q;
+  logic                  index_clk;
+  logic [   INDEX_W-1:0] read_index_q;
   logic [APB_DATA_W-1:0] tile_rdata;
 
-  assign channel_read = setup && !pwrite && (target == TARGET_CHANNEL);
-  assign coef_read    = setup && !pwrite && (target == TARGET_COEF);
-  assign read_index   = index;
+  assign tile_read = setup && !pwrite && ((target == TARGET_CHANNEL) || (target == TARGET_COEF));
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      channel_read_q <= 1'b0;
+      coef_read_q    <= 1'b0;
+    end else if (tile_read || tile_read_q) begin
+      channel_read_q <= tile_read && (target == TARGET_CHANNEL);
+      coef_read_q    <= tile_read && (target == TARGET_COEF);
+    end
+  end
+
+  btp_clock_gate u_index_gate (
+      .clk      (clk),
+      .enable   (tile_read),
+      .gated_clk(index_clk)
+  );
+
+  always_ff @(posedge index_clk) begin
+    read_index_q <= index;
+  end
+
+  assign tile_read_q  = channel_read_q || coef_read_q;
+  assign channel_read = channel_read_q;
+  assign coef_read    = coef_read_q;
+  assign read_index   = read_index_q;
 
   // Every word but the addressed tile's is zero
   always_comb begin
@@ -389,13 +424,7 @@ module btp_ctrl_apb
     end
   end
 
-  always_comb begin
-    case (target)
-      TARGET_GLOBAL:               read_data = global_rdata;
-      TARGET_CHANNEL, TARGET_COEF: read_data = tile_rdata;
-      default:                     read_data = '0;
-    endcase
-  end
+  assign read_data = (target == TARGET_GLOBAL) ? global_rdata : '0;
 
   // Out-of-range values
   logic readout_error;
@@ -439,26 +468,49 @@ module btp_ctrl_apb
   // ---------------------------------------------------------------------------
   // APB response
   // ---------------------------------------------------------------------------
-  // Register reads are sampled in the setup cycle. The raw-path fields give
-  // their value in that cycle, every other field its access-cycle value.
+  // Global register reads are sampled in the setup cycle. The raw-path fields
+  // give their value in that cycle, every other field its access-cycle value.
   logic                  pready_q;
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
+  logic                  memory_busy_q;
+  logic                  memory_abort;
+  logic                  refuse_now;
   logic                  status_read_q;
   logic                  command_write_q;
   logic                  command_refused;
   logic [APB_DATA_W-1:0] playback_status;
+
+  // A memory transfer stays busy here until its pready, because rst_n must
+  // still turn a completion already in the response register into PSLVERR.
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      memory_busy_q <= 1'b0;
+    end else if (window_start) begin
+      memory_busy_q <= 1'b1;
+    end else if (pready_q || refuse_now) begin
+      memory_busy_q <= 1'b0;
+    end
+  end
+
+  // Refusals and aborts complete in the cycle they are seen
+  assign memory_abort = memory_busy_q && !rst_n;
+  assign refuse_now   = window_refused || memory_abort;
 
   always_ff @(posedge clk) begin
     if (!presetn) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
-    end else if (setup && !window_start) begin
+    end else if (setup && !window_start && !tile_read) begin
       pready_q  <= 1'b1;
       pslverr_q <= access_error;
       prdata_q  <= (pwrite || access_error) ? '0 : read_data;
-    end else if (window_done) begin
+    end else if (tile_read_q) begin
+      pready_q  <= 1'b1;
+      pslverr_q <= 1'b0;
+      prdata_q  <= tile_rdata;
+    end else if (window_done && !memory_abort) begin
       pready_q  <= 1'b1;
       pslverr_q <= window_error;
       prdata_q  <= window_rdata;
@@ -490,9 +542,9 @@ module btp_ctrl_apb
   end
 
   // presetn gates the outputs in its first cycle, before the registers clear
-  assign pready  = presetn && pready_q;
-  assign pslverr = presetn && (pslverr_q || command_refused);
-  assign prdata  = presetn ? (prdata_q | playback_status) : '0;
+  assign pready  = presetn && (pready_q || refuse_now);
+  assign pslverr = presetn && (pslverr_q || command_refused || refuse_now);
+  assign prdata  = (presetn && !refuse_now) ? (prdata_q | playback_status) : '0;
 
   // ---------------------------------------------------------------------------
   // Write strobes

@@ -20,7 +20,7 @@ module btp_ctrl_tile
     input logic [   INDEX_W-1:0] write_index,
     input logic [APB_DATA_W-1:0] write_data,
 
-    // Read bus, setup cycle
+    // Read bus, first access cycle
     input  logic                  channel_read,
     input  logic                  coef_read,
     input  logic [   INDEX_W-1:0] read_index,

@@ -116,6 +116,10 @@ module btp_control_checker
   localparam int unsigned TEST_ACCESS_MAX = 4;
   localparam logic [5:0] TEST_REGION = 6'b10_0000;
 
+  // Channel and coefficient registers
+  localparam logic [7:0] CHANNEL_REGION = 8'h01;
+  localparam logic [7:0] COEF_REGION = 8'h02;
+
   // ---------------------------------------------------------------------------
   // APB slave
   // ---------------------------------------------------------------------------
@@ -186,15 +190,30 @@ module btp_control_checker
     access && (limit_wait_q == WAIT_W'(LUT_ACCESS_MAX)) |-> pready);
 
   // Every address outside the memory windows completes in its first access
-  // cycle
+  // cycle, except a channel or coefficient read, which completes in its second
   logic memory_window;
+  logic tile_setup;
+  logic tile_transfer_q;
 
   assign memory_window = (paddr[19:18] == 2'b01) || (paddr[19:14] == TEST_REGION)
                       || (paddr[19:17] == 3'b101) || (paddr[19:16] == 4'hC);
+  assign tile_setup = psel && !penable && !pwrite && (paddr[1:0] == 2'b00)
+                   && (((paddr[19:12] == CHANNEL_REGION) && (paddr[11:2] < 10'(NUM_CHANNELS)))
+                       || ((paddr[19:12] == COEF_REGION) && (7'(paddr[10:5]) < 7'(NUM_CHANNELS))));
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      tile_transfer_q <= tile_setup;
+    end
+  end
 
   a_apb_register_in_time :
   assert property (@(posedge clk) disable iff (!presetn)
-    access && (wait_q == '0) && !memory_window |-> pready);
+    access && (wait_q == '0) && !memory_window && !tile_transfer_q |-> pready);
+
+  a_apb_tile_read_wait :
+  assert property (@(posedge clk) disable iff (!presetn)
+    tile_setup |=> !pready ##1 pready && !pslverr);
 
   a_apb_quiet_in_reset :
   assert property (@(posedge clk) !presetn |-> !pready && !pslverr && (prdata == '0));
@@ -223,6 +242,28 @@ module btp_control_checker
   a_tile_read_quiet :
   assert property (@(posedge clk) disable iff (!presetn)
     !channel_read && !coef_read |-> (tile_driving == '0));
+
+  // The select reaches the tiles from flops, in the first access cycle only,
+  // and the word of that cycle is the read data
+  logic [APB_DATA_W-1:0] tile_word;
+
+  always_comb begin
+    tile_word = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      tile_word = tile_word | tile_data[channel];
+    end
+  end
+
+  a_tile_select_registered :
+  assert property (@(posedge clk) disable iff (!presetn)
+    channel_read || coef_read |-> access && $past(
+      tile_setup
+  ));
+
+  a_tile_read_data :
+  assert property (@(posedge clk) disable iff (!presetn) tile_setup ##1 access |=> (prdata == $past(
+      tile_word
+  )));
 
   // ---------------------------------------------------------------------------
   // Raw-path fields in register reads
@@ -614,6 +655,61 @@ module btp_control_checker
   a_apb_spy_completion_owned :
   assert property (@(posedge clk) disable iff (!presetn)
     access && pready && !pslverr && spy_target |-> spy_owned_q);
+
+  // ---------------------------------------------------------------------------
+  // Core-memory transfers in reset
+  // ---------------------------------------------------------------------------
+  // A transfer to any memory window whose setup cycle has rst_n low completes
+  // with PSLVERR in its first access cycle. One past its setup cycle when
+  // rst_n falls completes with PSLVERR and zero data in that cycle, also when
+  // its completion was already due.
+  logic memory_pending_q;
+  logic lut_transfer_q;
+  logic test_window_q;
+  logic raw_transfer_q;
+  logic spy_transfer_q;
+  logic memory_abort;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      memory_pending_q <= 1'b0;
+    end else if (psel && !penable) begin
+      memory_pending_q <= memory_window;
+    end else if (pready) begin
+      memory_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (psel && !penable) begin
+      lut_transfer_q <= lut_target;
+      test_window_q  <= (paddr[19:14] == TEST_REGION);
+      raw_transfer_q <= raw_target;
+      spy_transfer_q <= spy_target;
+    end
+  end
+
+  assign memory_abort = memory_pending_q && !rst_n;
+
+  a_memory_error_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    psel && !penable && memory_window && !rst_n |=> pready && pslverr && (prdata == '0));
+
+  a_lut_abort_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    memory_abort && lut_transfer_q |-> pready && pslverr && (prdata == '0));
+
+  a_test_abort_zero_data :
+  assert property (@(posedge clk) disable iff (!presetn)
+    memory_abort && test_window_q |-> pready && pslverr && (prdata == '0));
+
+  a_raw_abort_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    memory_abort && raw_transfer_q |-> pready && pslverr && (prdata == '0));
+
+  a_spy_abort_in_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+    memory_abort && spy_transfer_q |-> pready && pslverr && (prdata == '0));
 
   // ---------------------------------------------------------------------------
   // Re-lock

@@ -147,9 +147,7 @@ block unit by unit, from one `syn/config.mk` and one `syn/constraint.sdc` at
 440 MHz. A replicated module is laid out once: one FIR engine for the twelve,
 one ingress lane for the eight channel positions of a beat and one
 configuration tile for the 64 channels. The FIR array, the ingress and control
-are laid out by their parts, and their parents and `btp_top` hold wiring only,
-apart from the gates in `btp_control` that add a refused test-memory access to
-the APB response (one gate per PRDATA bit and three for the handshake). A unit
+are laid out by their parts, and their parents and `btp_top` hold wiring only. A unit
 with interface ports gets a wrapper with flat ports in `syn/pnr/`. Port delays
 are taken from the clock at one register of the unit, because the flops on the
 other side of the ports sit on the same clock tree. `make pnr` runs the units
