@@ -120,19 +120,17 @@ asserted alone. What each does is given in the following table.
    =================================  ====================================  ===================================
 
 While ``rst_n`` is low, and in the last cycle before it falls, the timing
-commands and input beats are ignored. While it is low the lanes are idle. An
-access to a core memory whose setup or first access cycle has ``rst_n`` low
-completes with PSLVERR in its first access cycle. A LUT write refused or cut by
-``rst_n`` leaves its word with the old or the new value. A frame in progress
-when ``rst_n`` falls is cut. After ``rst_n`` rises, the block waits for a
-strobe to lock the timer (section Crossing timing).
+commands and input beats are ignored. While it is low the lanes are idle. A
+frame in progress when ``rst_n`` falls is cut. After ``rst_n`` rises, the
+block waits for a strobe to lock the timer (section Crossing timing).
 
 The core memories are the calibration LUT, the test memory and the two
-histories. An APB access to one of them whose setup cycle has ``rst_n`` low
-completes with PSLVERR in its first access cycle. An access that is past its
-setup cycle and has not completed when ``rst_n`` falls completes with PSLVERR
-in the first cycle with ``rst_n`` low, whatever cycle its completion was due
-in, and a read then returns zero.
+histories. An access to a core memory whose setup or first access cycle has
+``rst_n`` low completes with PSLVERR in its first access cycle. An access that
+is past its setup cycle and has not completed when ``rst_n`` falls completes
+with PSLVERR in the first cycle with ``rst_n`` low, whatever cycle its
+completion was due in, and a read then returns zero. A LUT write refused or
+cut by ``rst_n`` leaves its word with the old or the new value.
 
 While ``presetn`` is low, ``pready``, ``pslverr`` and ``prdata`` are low and no
 transfer completes. A transfer in progress when ``presetn`` falls is lost and
