@@ -577,6 +577,7 @@ that its failures led to, found the cases of the following table.
        checks the re-lock also with a new resync in the same cycle.
      - ``soak``, not reproduced on small seeds 1 to 12, and the ``relock``
        task of ``make formal``, whose reference timer follows the rule
+
 The layout attempts of the FIR feed found the case of the following table.
 
 .. list-table:: Review of the FIR feed layout
@@ -832,3 +833,91 @@ of the following table.
      - Minor
      - Not fixed. The cycle in which the model went wrong was not traced.
      - ``soak`` large seed 14
+
+A review of the raw-copy schedule at a re-lock, the APB response at a core
+reset and the sign-off of the unit layouts found the cases of the following
+table.
+
+.. list-table:: Review of the re-lock copy, the reset response and the unit sign-off
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 68
+     - A re-locking strobe from ``T(n) + 1`` to ``T(n) + BEATS`` brings a
+       copy cycle while the last beat of crossing ``n`` is still to be
+       written. The RAM port gave the write priority, but the copy engine
+       took the RAM output as its word, so the event left complete with
+       samples of no recorded crossing.
+     - Major
+     - Every raw-history write holds the copy engine off its cycle, as a
+       forced history read does, and the word moves to the next copy cycle.
+       The specification (section Events) gives the copy cycle that carries
+       no word.
+     - ``relock_copy`` in both builds, ``a_raw_copy_not_with_write``
+   * - 69
+     - A memory-window transfer whose ``pready`` falls in the first cycle of
+       ``rst_n`` low completes without PSLVERR, because the port's abort
+       acts only while its request is open and the registered response was
+       gated by ``rst_n`` for ``PLAYBACK_CMD`` alone.
+     - Major
+     - The APB slave keeps a busy flag for every core-memory transfer and
+       completes it with PSLVERR and zero data in the first cycle of
+       ``rst_n`` low, whatever its completion cycle. The refusal glue of
+       ``btp_control`` moved into the slave.
+     - ``reset_window_edge`` in both builds, the abort assertions of each
+       window in the control checker, ``make formal`` task ``apb``
+   * - 70
+     - Every port of every layout unit had 450 ps of input and output delay,
+       which assumes registered unit boundaries. The register read of a
+       channel or coefficient ran from ``paddr`` through the APB slave, the
+       64 tiles and back into ``prdata_q`` in one cycle, and each leg passed
+       its own layout. The reference pin of the port delays was the first
+       register listed, which may sit behind a clock gate.
+     - Major
+     - Each unit port has an arrival budget, and ``make -C syn
+       budget-check`` shows that every connection of the block leaves
+       150 ps of wire. The tile read select is registered, so these reads
+       complete in the second access cycle (specification, section
+       Registers). The port delays are taken from a first-level sink of the
+       clock tree.
+     - ``make -C syn budget-check``, ``make pnr``, ``apb``,
+       ``a_apb_tile_read_wait``
+   * - 71
+     - The false path from ``rst_n`` and ``presetn`` before placement also
+       hid their arcs to ``prdata``, ``pready`` and ``pslverr``.
+     - Minor
+     - The exception covers the reset fanout into registers and clock-gate
+       enables only, and the reset-to-output slack is reported and judged.
+     - ``make synth``, ``make -C syn synth-unit-ctrl_apb``
+   * - 72
+     - The power ratio and the slack of ``make synth`` were printed but never
+       failed the target.
+     - Minor
+     - ``make power``, ``make power-routed``, ``make synth`` and
+       ``synth-unit`` exit non-zero on a ratio at or above 40 % or on
+       negative or missing slack.
+     - ``make synth BTP_BUILD=small``, ``synth-unit`` runs
+   * - 73
+     - The layout wrappers of history, readout, peak, the ingress front and
+       the memory windows left out ports that their units use (the copy
+       hold, the event allocation and the memory error flags). Those layouts
+       dropped the logic behind an output or took an input as constant.
+     - Major
+     - The wrappers carry every port, and ``budget-check`` fails on a unit
+       port that is used and missing from its wrapper.
+     - ``make -C syn budget-check``
+   * - 74
+     - The budgets estimate that three chains through several units overrun
+       the cycle: the timer's resync through the readout's ready count and
+       the framer's take count back into the readout (788 ps short), the
+       readout's copy read request into the history (304 ps short) and the
+       raw beat enable through the ingress into the history (226 ps short).
+     - Major
+     - Not fixed. Each chain needs a register at one of its boundaries, which
+       moves the cycle of a rule of the specification.
+     - ``make -C syn budgets`` (estimate only)
