@@ -273,6 +273,20 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``cov_unfreeze_at_start_events_held``, ``cov_unfreeze_at_relock``,
        ``cov_unfreeze_at_relock_accept_dropped``
      -
+   * - Events: copy cycles beside a re-locking strobe. A resync is taken
+       three cycles before an old phase 0 that has no strobe, and the strobe
+       comes 1 to ``BEATS`` cycles after that phase 0, or after the next
+       one, so that the copy cycle after the strobe meets the write of the
+       last beat of the cut crossing. Accepts come in either old phase 0, or
+       in both, with ``LB`` 1 to 3 and ``N`` 2, 4, 5 and 8, each reaching
+       back to crossings recorded whole. An accept one crossing before the
+       strobe has its copy in progress there. Every event is checked slot by
+       slot against the model and must arrive whole, and the test fails
+       unless the model has checked the ready cycles of the first event of
+       each round
+     - ``relock_copy``
+     - ``cov_relock_after_accept``, ``cov_relock_late_after_accept``
+     -
    * - Events: look-back, sample count, incomplete flag
      - ``raw_basic``, ``raw_masks``, ``readout_unit``
      - ``cg_accept``
@@ -358,6 +372,23 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        is low, commands ignored in it
      - ``reset_state``
      -
+     -
+   * - Clocks and resets: ``rst_n`` low for one and for 20 cycles, from each
+       cycle between the setup cycle of a transfer and the cycle after its
+       ``pready``, for a test-memory read and write, a LUT read and write and
+       a read of the frozen raw and spy histories. A transfer with ``rst_n``
+       low in its first access cycle or in the cycle in which it completes
+       must get PSLVERR, and a test-memory access that ``rst_n`` meets later
+       completes with PSLVERR in the first cycle of the reset. A word written
+       is read back, unchanged after a refusal in the first access cycle, old
+       or new after a write that ``rst_n`` met and new after one that
+       completed. After each long reset a transfer has its setup cycle or its
+       first access cycle in the first cycle with ``rst_n`` high, and must
+       complete without PSLVERR, except a history read, which finds the
+       history unfrozen
+     - ``reset_window_edge``
+     - ``cov_core_reset_in_memory_access``,
+       ``cov_core_reset_at_memory_completion``
      -
    * - Clocks and resets: an APB reset of 1 to 3 cycles cuts a test-memory
        write or read, a raw history read or a LUT read from its first access
@@ -496,8 +527,14 @@ The following rules have no top-level test that checks them.
   in place of the crossings before the reset, and with the samples held
   before it, the model differed from the design in some of these words.
 * The specification gives no outcome for a history read that ``rst_n`` meets
-  after its first access cycle. The reference model accepts PSLVERR or any
-  data for it.
+  after its first access cycle and that completes after the reset. The
+  reference model accepts PSLVERR or any data for it. A read that completes
+  while ``rst_n`` is low must get PSLVERR.
+* The specification does not say whether a LUT access with ``rst_n`` low in
+  its setup cycle only is refused, nor how a LUT access that ``rst_n`` meets
+  after its first access cycle ends when it completes after the reset. The
+  reference model accepts either outcome, and a write in these cases may
+  leave the old or the new entries.
 * A read of ``OVERFLOW_COUNT`` or ``STATUS.OVERFLOW`` may count a drop from
   the cycle of its accept to four cycles later, because the specification
   gives the cycle in which the counter takes a drop but not the cycle from
@@ -568,6 +605,11 @@ are listed in the following table.
        cycle after
    * - ``cov_unfreeze_at_relock_accept_dropped``
      - The same, with an accept dropped in that phase 0
+   * - ``cov_relock_after_accept``
+     - A re-locking strobe comes 1 to ``BEATS`` cycles after an accepted L1A
+   * - ``cov_relock_late_after_accept``
+     - The same, one crossing later, 12 to 11 + ``BEATS`` cycles after the
+       accept
    * - ``cov_raw_unfreeze_before_frozen``
      - A raw unfreeze is written after a raw trigger and before the status
        timing of the trigger sets ``STATUS.RAW_FROZEN``
@@ -620,6 +662,11 @@ are listed in the following table.
      - ``presetn`` falls alone during an APB transfer
    * - ``cov_access_after_core_reset``
      - An APB setup phase is in the first cycle after ``rst_n`` rises
+   * - ``cov_core_reset_in_memory_access``
+     - ``rst_n`` falls while a core-memory transfer is in its access phase
+   * - ``cov_core_reset_at_memory_completion``
+     - ``rst_n`` falls in the cycle in which a core-memory transfer has
+       ``pready`` high
    * - ``cov_access_after_apb_reset``
      - An APB setup phase is in the first cycle after ``presetn`` rises
    * - ``cov_apb_reset_bank_last``

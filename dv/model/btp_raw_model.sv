@@ -321,6 +321,7 @@ package btp_raw_model_pkg;
     bit                             spy_unscheduled;
     bit                             raw_cut;
     rec_e                           raw_counted;
+    bit                             relocked;
 
     function new(longint unsigned start, longint number_seq, int unsigned num);
       t0 = start;
@@ -334,6 +335,7 @@ package btp_raw_model_pkg;
       spy_unscheduled = 0;
       raw_cut = 0;
       raw_counted = REC_NO;
+      relocked = 0;
       foreach (word[k]) begin
         word[k] = '0;
         written[k] = 0;
@@ -382,6 +384,7 @@ package btp_raw_model_pkg;
   typedef struct {
     longint unsigned cycle;
     bit              slot;
+    bit              slot_open;
     bit              flush;
     btp_raw_event    accept;
     bit              state_known;
@@ -511,8 +514,7 @@ package btp_raw_model_pkg;
     bit                           apb_open;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
-    bit                           core_reset_seen;
-    longint unsigned              core_reset_last;
+    bit                           core_low_at             [longint unsigned];
 
     // History read in flight. Its status in the first access cycle, and for
     // a frozen history in the cycle its word is taken, decides the outcome.
@@ -552,8 +554,6 @@ package btp_raw_model_pkg;
       seq = -1;
       apb_open = 0;
       preset_seen = 0;
-      core_reset_seen = 0;
-      core_reset_last = 0;
       hread_open = 0;
       hread_exact_reads = 0;
       ready_checked = 0;
@@ -641,9 +641,9 @@ package btp_raw_model_pkg;
     // -------------------------------------------------------------------------
     function void step(longint unsigned cycle, btp_port_sample_t in, btp_raw_facts_t facts);
       now = cycle;
+      core_low_at[cycle] = !in.rst_n;
+      if (core_low_at.size() > 64) core_low_at.delete(cycle - 64);
       if (!in.rst_n) begin
-        core_reset_seen = 1;
-        core_reset_last = cycle;
         core_reset(cycle);
         hread_exact = 0;
         observe_apb(cycle, in);
@@ -687,6 +687,10 @@ package btp_raw_model_pkg;
       end
     endfunction
 
+    local function bit core_low(longint unsigned at);
+      return core_low_at.exists(at) && core_low_at[at];
+    endfunction
+
     local function void prune(longint unsigned cycle);
       if (cycle % 1024 != 0) return;
       begin
@@ -706,6 +710,7 @@ package btp_raw_model_pkg;
       btp_raw_xing x;
       seq++;
       x = new(cycle, seq, facts.number);
+      x.relocked = facts.relock;
       any_xing = 1;
 
       // Raw recording. A stop crossing cut by a re-lock leaves the history
@@ -1065,11 +1070,11 @@ package btp_raw_model_pkg;
     // The copy cycles are the cycles after port phases 9, 10 and 0. Each one
     // carries a word of the oldest event not yet copied, from the second
     // cycle after its accept, unless a resync is taken in it, a raw read takes
-    // it as its latest cycle, or the history records and the last crossing of
-    // the event is not yet recorded. The last word issued in cycle C makes
-    // the event count as copied from C + 3. Events that a resync drops before
-    // that count one per cycle from the second cycle after it, behind the
-    // copies that end in those cycles.
+    // it as its latest cycle, the history writes a beat in it, or the history
+    // records and the last crossing of the event is not yet recorded. The
+    // last word issued in cycle C makes the event count as copied from C + 3.
+    // Events that a resync drops before that count one per cycle from the
+    // second cycle after it, behind the copies that end in those cycles.
     local function void copy_reset(longint unsigned cycle);
       cp_recs.delete();
       cp_queue.delete();
@@ -1110,6 +1115,21 @@ package btp_raw_model_pkg;
       cp_last_value.insert(index, value);
     endfunction
 
+    // A re-locking strobe in t from T(n) + 1 to T(n) + BEATS leaves beat
+    // t - T(n) - 1 of the cut crossing n to be written in t + 1, the copy
+    // cycle after the strobe. Returns 1 when that beat is written, 0 when it
+    // is not, and -1 when the model does not know whether n is recorded.
+    function int relock_write(btp_raw_xing r);
+      btp_raw_xing     n;
+      longint unsigned lead;
+      if (!r.relocked || r.seq - 1 < seq_base || !by_seq.exists(r.seq - 1)) return 0;
+      n = by_seq[r.seq-1];
+      lead = r.t0 - n.t0;
+      if (lead < 1 || lead > BEATS || n.beats_taken < lead) return 0;
+      if (n.raw_state == REC_NO || !n.written[lead-1]) return 0;
+      return (n.raw_state == REC_YES) ? 1 : -1;
+    endfunction
+
     local function void copy_step(longint unsigned cycle);
       btp_copy_rec_t r;
       longint        status;
@@ -1123,6 +1143,13 @@ package btp_raw_model_pkg;
       if (hread_open && !hread_decided && hread_exact && hread_addr < A_SPY_MEM &&
           cycle == hread_first + RAW_TAKE_LATEST)
         r.slot = 0;
+      r.slot_open = 0;
+      if (r.slot && current != null && cycle == current.t0 + 1) begin
+        int written;
+        written = relock_write(current);
+        if (written != 0) r.slot = 0;
+        if (written < 0) r.slot_open = 1;
+      end
       r.flush = cp_flush_next;
       r.accept = cp_accept_next;
       cp_flush_next = 0;
@@ -1177,6 +1204,7 @@ package btp_raw_model_pkg;
         if (r.slot && !r.flush && !cp_active && !r.state_known) cp_exact = 0;
         hold_back = r.recording && (!r.any_recorded || head_last > r.last_seq);
       end
+      if (r.slot_open && !r.flush && (cp_active || head != null)) cp_exact = 0;
       issue = r.slot && !r.flush && (cp_active || (head != null && !hold_back));
       last  = issue && (cp_words + 1 == words);
 
@@ -1583,19 +1611,30 @@ package btp_raw_model_pkg;
       end
       if (!by_seq.exists(last_seq + 1) && last_seq != seq) return 0;
 
-      // Copy cycles T(m) - 1, T(m) and T(m) + 1, one word each
+      // Copy cycles, after phases 0, 9 and 10 of each crossing, one word
+      // each. These are T(m) - 1, T(m) and T(m) + 1 without a re-lock, while
+      // a crossing that a re-lock cuts short keeps only the cycle after its
+      // phase 0, which carries no word when the history writes the last
+      // beat of the cut crossing in it.
       start = e.accept_cycle + COPY_FIRST;
       if (by_seq[last_seq].t0 + BEATS + COPY_FIRST > start)
         start = by_seq[last_seq].t0 + BEATS + COPY_FIRST;
       words = (e.nsamples > SAMPLES_PER_CH) ? 2 * BEATS : BEATS;
       last_word = 0;
       for (longint s = e.seq; words > 0; s++) begin
-        if (!by_seq.exists(s)) return 0;
-        for (int d = -1; d <= 1 && words > 0; d++) begin
+        int unsigned after_phase[3];
+        if (!by_seq.exists(s) || !by_seq.exists(s + 1)) return 0;
+        after_phase = '{1, PHASES - 1, PHASES};
+        foreach (after_phase[i]) begin
           longint unsigned t;
-          t = by_seq[s].t0 + longint'(d);
-          if (t < start) continue;
-          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 - 1 && d >= 0) continue;
+          t = by_seq[s].t0 + after_phase[i];
+          if (t < start || t > by_seq[s+1].t0 || words == 0) continue;
+          if (after_phase[i] == 1) begin
+            int written;
+            written = relock_write(by_seq[s]);
+            if (written < 0) return 0;
+            if (written > 0) continue;
+          end
           last_word = t;
           words--;
         end
@@ -1943,11 +1982,32 @@ package btp_raw_model_pkg;
           end
           else expected_error = EXPECT_1;
 
-          // The specification gives no outcome for a history read that rst_n
-          // meets after its first access cycle, so either is taken.
-          if (core_reset_seen && core_reset_last >= first && expected_error != EXPECT_1) begin
-            expected_error = EXPECT_ANY;
-            care = '0;
+          // A read with rst_n low in its setup cycle is refused in its first
+          // access cycle, and one that rst_n meets later in the first cycle
+          // with rst_n low, where it returns zero
+          if (core_low(first - 1)) begin
+            expected_error = EXPECT_1;
+            if (cycle != first)
+              report($sformatf(
+                     "history read at %h, rst_n low in its setup cycle, refused in cycle A + %0d",
+                     addr,
+                     cycle - first
+                     ));
+          end else begin
+            for (longint unsigned t = first; t <= cycle; t++) begin
+              if (!core_low(t)) continue;
+              expected_error = EXPECT_1;
+              if (cycle != t)
+                report($sformatf(
+                       "history read at %h cut by rst_n in cycle A + %0d, refused in cycle A + %0d",
+                       addr,
+                       t - first,
+                       cycle - first
+                       ));
+              if (in.apb_rdata !== '0)
+                report($sformatf("history read at %h cut by rst_n returned %h", addr, in.apb_rdata));
+              break;
+            end
           end
         end
       endcase

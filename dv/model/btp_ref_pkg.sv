@@ -222,6 +222,14 @@ package btp_ref_pkg;
     return d;
   endfunction
 
+  // Wait states of a register access: a read of a channel register or a
+  // coefficient tap completes in its second access cycle
+  function automatic int unsigned register_wait(input logic [19:0] addr, input bit write);
+    reg_decode_t d;
+    d = decode_address(addr);
+    return (!write && (d.kind == REG_CH_CFG || d.kind == REG_COEF)) ? 1 : 0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // CRC and PRBS helpers
   // ---------------------------------------------------------------------------
@@ -1606,6 +1614,10 @@ package btp_ref_pkg;
       bit error_care;
       bit check_data;
       bit recheck;
+      bit write_open;
+      bit reset_refusal;
+      bit zero_data;
+      longint unsigned refused_at;
       int unsigned tracked[$];
       longint unsigned first;
       longint unsigned last;
@@ -1634,6 +1646,12 @@ package btp_ref_pkg;
       error_care = 1'b1;
       check_data = !in.apb_write;
       recheck = 0;
+      write_open = 0;
+      zero_data = 0;
+      reset_refusal = 0;
+      refused_at = first;
+      if (d.kind == REG_LUT || d.kind == REG_TEST_MEM)
+        reset_refusal = core_refusal(first, cycle, refused_at, zero_data);
       last = cuts.deadline(first, in.apb_addr);
 
       // Access time
@@ -1647,7 +1665,7 @@ package btp_ref_pkg;
               ));
       end else if (in.apb_addr >= A_TEST_MEM && in.apb_addr < A_RAW_MEM) begin
         // Checked below for accesses that complete normally
-      end else if (cycle != first) begin
+      end else if (cycle != first + register_wait(in.apb_addr, in.apb_write)) begin
         report($sformatf(
                "cycle %0d: register access at %h took %0d cycles",
                cycle,
@@ -1732,24 +1750,16 @@ package btp_ref_pkg;
         end
         REG_COEF:         expected = 32'(coef[d.bank][d.index][d.tap]) & 32'h3FF;
         REG_LUT: begin
-          bit all_low;
-          bit all_high;
-          all_low  = 1;
-          all_high = 1;
-          for (longint unsigned t = first - 2; t <= cycle; t++) begin
-            if (rst_history.exists(t)) begin
-              if (rst_history[t]) all_low = 0;
-              else all_high = 0;
-            end
-          end
           for (int i = 0; i < LUT_WORD_ENTRIES; i++) begin
             expected[8*i+:8] = lut[d.index][LUT_WORD_ENTRIES*d.tap+i];
             if (!lut_known[d.index][LUT_WORD_ENTRIES*d.tap+i]) care[8*i+:8] = '0;
           end
-          if (all_low) expected_error = 1'b1;
-          else if (!all_high) begin
-            error_care = 1'b0;
-            care = '0;
+
+          // The specification does not say whether a LUT write refused for
+          // rst_n is done
+          if (reset_refusal) begin
+            expected_error = 1'b1;
+            write_open = 1;
           end
         end
         REG_PLAYBACK_CFG: expected = {23'd0, play_loop, 3'd0, 5'(play_xings)};
@@ -1758,18 +1768,8 @@ package btp_ref_pkg;
           if (rst_history.exists(cycle) && !rst_history[cycle]) expected_error = in.apb_write;
         end
         REG_TEST_MEM: begin
-          bit all_low;
-          bit all_high;
           bit run_known;
           longint later;
-          all_low  = 1;
-          all_high = 1;
-          for (longint unsigned t = first - 1; t <= cycle; t++) begin
-            if (rst_history.exists(t)) begin
-              if (rst_history[t]) all_low = 0;
-              else all_high = 0;
-            end
-          end
           run_known = st_playback.steady(first, first, value);
           expected  = test_mem[d.index][d.bank][d.tap];
           if (!test_known[d.index][d.bank][d.tap]) care = '0;
@@ -1778,8 +1778,17 @@ package btp_ref_pkg;
           // the memory, in a cycle the ports do not show
           if (run_known && value == 0 && cuts.behind(first, in.apb_addr))
             recheck = !st_playback.steady(first, cycle, later);
-          if (all_low || (run_known && value != 0)) expected_error = 1'b1;
-          else if (!all_high || !run_known) begin
+          // Refused in the first access cycle with STATUS.PLAYBACK set. A
+          // write refused for rst_n changes nothing when rst_n is low in its
+          // first access cycle, and may be done or not otherwise.
+          if (reset_refusal && (refused_at == first || !(run_known && value != 0))) begin
+            expected_error = 1'b1;
+            write_open = !core_low(first);
+          end else if (run_known && value != 0) begin
+            expected_error = 1'b1;
+            reset_refusal = 0;
+            refused_at = first;
+          end else if (!run_known) begin
             error_care = 1'b0;
             care = '0;
           end else if (recheck) begin
@@ -1794,7 +1803,7 @@ package btp_ref_pkg;
                        ));
             end
           end
-          if (expected_error && in.apb_slverr && cycle != first)
+          if (expected_error && !reset_refusal && cycle != first)
             report($sformatf(
                    "cycle %0d: test-memory access at %h refused %0d cycles after its first access cycle",
                    cycle,
@@ -1818,6 +1827,22 @@ package btp_ref_pkg;
         REG_UNALIGNED:    expected_error = 1'b1;
         default:          expected_error = 1'b1;
       endcase
+
+      // A core-memory access refused for rst_n completes in the first access
+      // cycle, or in the first cycle of a reset that meets it later
+      if (reset_refusal && expected_error && cycle != refused_at)
+        report($sformatf(
+               "cycle %0d: APB %s %h refused for rst_n %0d cycles after its first access cycle, expected %0d",
+               cycle,
+               in.apb_write ? "write" : "read",
+               in.apb_addr,
+               cycle - first,
+               refused_at - first
+               ));
+      if (reset_refusal && zero_data && check_data && in.apb_rdata !== '0)
+        report($sformatf(
+               "cycle %0d: APB read %h cut by rst_n returned %h", cycle, in.apb_addr, in.apb_rdata
+               ));
 
       // Compare
       if (error_care && in.apb_slverr !== expected_error)
@@ -1853,8 +1878,32 @@ package btp_ref_pkg;
       end
 
       if (recheck && in.apb_slverr) undo_test_write(first, d);
+      else if (in.apb_write && write_open) apply_write(cycle, first, d, in, 0);
       else if (in.apb_write && !(error_care && expected_error))
         apply_write(cycle, first, d, in, error_care || recheck);
+    endfunction
+
+    // rst_n as sampled in a cycle, high before the model saw the cycle
+    local function bit core_low(longint unsigned at);
+      return rst_history.exists(at) && !rst_history[at];
+    endfunction
+
+    // A core-memory access with rst_n low in its setup cycle is refused in
+    // its first access cycle. One that rst_n meets later is cut: it is
+    // refused in the first cycle with rst_n low, and a read returns zero.
+    local function bit core_refusal(longint unsigned first, longint unsigned cycle,
+                                    output longint unsigned at, output bit cut);
+      at  = first;
+      cut = 0;
+      if (core_low(first - 1)) return 1;
+      for (longint unsigned t = first; t <= cycle; t++) begin
+        if (core_low(t)) begin
+          at  = t;
+          cut = 1;
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     local function void apply_write(longint unsigned cycle, longint unsigned first, reg_decode_t d,

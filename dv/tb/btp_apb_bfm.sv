@@ -6,6 +6,7 @@ module btp_apb_bfm
   import btp_pkg::*;
   import btp_tb_pkg::*;
   import btp_raw_model_pkg::btp_apb_cuts;
+  import btp_ref_pkg::register_wait;
 (
     input  logic                   clk,
     input  logic                   presetn,
@@ -73,11 +74,10 @@ module btp_apb_bfm
     waited = done - first_access;
     lut = 32'(request.addr) >= 32'(LUT_BASE) &&
         32'(request.addr) < 32'(LUT_BASE) + 32'(LUT_SPAN) * NUM_CHANNELS;
-    if (request.addr < LUT_BASE && waited != 0) begin
+    if (request.addr < LUT_BASE && waited != register_wait(request.addr, request.write)) begin
       errors++;
-      $display(
-          "ERROR apb: register access 0x%05h completed %0d cycles after its first access cycle",
-          request.addr, waited);
+      $display("ERROR apb: register %s 0x%05h completed %0d cycles after its first access cycle",
+               request.write ? "write" : "read", request.addr, waited);
     end
     if (lut && done > cuts.deadline(first_access, request.addr)) begin
       errors++;

@@ -805,6 +805,22 @@ module btp_cover
   cover property (@(posedge clk) rst_n && raw_unfreeze && ((timer_relock && accept_full) ||
                   (relock_age_q == 1 && relock_accept_full_q)));
 
+  // Re-locking strobe 1 to BEATS cycles after an accepted L1A, or one
+  // crossing later, while the copy of its event may run
+  int unsigned accept_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) accept_age_q <= 0;
+    else accept_age_q <= l1a_ok ? 1 : next_age(accept_age_q);
+  end
+
+  cov_relock_after_accept :
+  cover property (@(posedge clk) timer_relock && accept_age_q >= 1 && accept_age_q <= BEATS);
+
+  cov_relock_late_after_accept :
+  cover property (@(posedge clk) timer_relock && accept_age_q > PHASES &&
+                  accept_age_q <= PHASES + BEATS);
+
   // Raw-path requests next to a freeze or an unfreeze. The crossing with
   // which an unfreeze takes effect is known only for one sent with the
   // derandomizer empty.
@@ -959,6 +975,13 @@ module btp_cover
 
   cov_access_after_core_reset :
   cover property (@(posedge clk) !rst_n_q && rst_n && apb_setup);
+
+  cov_core_reset_in_memory_access :
+  cover property (@(posedge clk) rst_n_q && !rst_n && psel && penable &&
+                  memory_of(paddr) != MEMORY_NONE);
+
+  cov_core_reset_at_memory_completion :
+  cover property (@(posedge clk) rst_n_q && !rst_n && apb_done && memory_of(paddr) != MEMORY_NONE);
 
   cov_access_after_apb_reset :
   cover property (@(posedge clk) !presetn_q && presetn && apb_setup);

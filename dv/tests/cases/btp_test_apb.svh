@@ -20,6 +20,37 @@ localparam logic [19:0] REG_SPY_MEM = 20'hC0000;
 
 localparam logic [31:0] READOUT_CFG_RESET = 32'h0000_0800;
 
+// Completion cycle of each kind of register access, from its first access
+// cycle: one wait state on a read of a channel register or a tap only
+task automatic apb_wait_states();
+  logic [19:0] addrs[5];
+  bit writes[5];
+  int unsigned waits[5];
+  logic [31:0] data;
+  bit error;
+  addrs = '{
+      REG_CH_CFG + 20'(4 * (NUM_CHANNELS - 1)),
+      REG_CH_CFG + 20'(4 * (NUM_CHANNELS - 1)),
+      REG_COEF + 20'h800 + 20'(32'h20 * (NUM_CHANNELS - 1)) + 20'd28,
+      REG_CH_CFG + 20'(4 * NUM_CHANNELS),
+      REG_BCR_OFFSET
+  };
+  writes = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0};
+  waits = '{1, 0, 1, 0, 0};
+  foreach (addrs[i]) begin
+    if (writes[i]) apb.write(addrs[i], 32'h0000_0123, error);
+    else apb.read(addrs[i], data, error);
+    expect_true(apb.last_access_cycle == apb.first_access + waits[i], $sformatf(
+                "%s of %h completed %0d cycles after its first access cycle, expected %0d",
+                writes[i] ? "write" : "read",
+                addrs[i],
+                apb.last_access_cycle - apb.first_access,
+                waits[i]
+                ));
+  end
+  apb.write_ok(REG_CH_CFG + 20'(4 * (NUM_CHANNELS - 1)), 0);
+endtask
+
 task automatic test_apb();
   logic [31:0] data;
   bit error;
@@ -59,6 +90,7 @@ task automatic test_apb();
   expect_read(REG_CH_CFG + 4, 32'h00F7_1FFF);
   apb.write_ok(REG_COEF + 20'h20 + 20'd4, 32'hFFFF_FE01);
   expect_read(REG_COEF + 20'h20 + 20'd4, 32'h201);
+  apb_wait_states();
   apb.write_ok(REG_LANE_MODE, 32'hFFFF_FFFF);
   expect_read(REG_LANE_MODE, 32'((1 << (2 * NUM_LANES)) - 1));
   apb.write_ok(REG_LANE_MODE, 0);

@@ -251,6 +251,8 @@ endtask
 `include "btp_test_spy_reset_read.svh"
 `include "btp_test_swap_pair.svh"
 `include "btp_test_overflow_clear.svh"
+`include "btp_test_relock_copy.svh"
+`include "btp_test_reset_window_edge.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -312,7 +314,9 @@ string test_names[$] = '{
     "lock_accept",
     "spy_reset_read",
     "swap_pair",
-    "overflow_clear"
+    "overflow_clear",
+    "relock_copy",
+    "reset_window_edge"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -380,6 +384,8 @@ task automatic run_test(string name);
     "spy_reset_read": fork test_spy_reset_read(); join
     "swap_pair": fork test_swap_pair(); join
     "overflow_clear": fork test_overflow_clear(); join
+    "relock_copy": fork test_relock_copy(); join
+    "reset_window_edge": fork test_reset_window_edge(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
