@@ -377,15 +377,16 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        cycle between the setup cycle of a transfer and the cycle after its
        ``pready``, for a test-memory read and write, a LUT read and write and
        a read of the frozen raw and spy histories. A transfer with ``rst_n``
-       low in its first access cycle or in the cycle in which it completes
-       must get PSLVERR, and a test-memory access that ``rst_n`` meets later
-       completes with PSLVERR in the first cycle of the reset. A word written
-       is read back, unchanged after a refusal in the first access cycle, old
-       or new after a write that ``rst_n`` met and new after one that
-       completed. After each long reset a transfer has its setup cycle or its
-       first access cycle in the first cycle with ``rst_n`` high, and must
-       complete without PSLVERR, except a history read, which finds the
-       history unfrozen
+       low in its setup cycle must get PSLVERR in its first access cycle, and
+       one that ``rst_n`` meets later must get it in the first cycle with
+       ``rst_n`` low, where a read returns zero. A word written is read back.
+       A test-memory word is unchanged after a write with ``rst_n`` low in its
+       first access cycle, a word written with ``rst_n`` low in none of its
+       cycles holds the new value, and any other holds the old or the new
+       one. After each long reset a transfer has its setup cycle or its first
+       access cycle in the first cycle with ``rst_n`` high. Only the second
+       completes without PSLVERR, and a history read gets PSLVERR either way,
+       because the reset unfroze the history
      - ``reset_window_edge``
      - ``cov_core_reset_in_memory_access``,
        ``cov_core_reset_at_memory_completion``
@@ -526,15 +527,10 @@ The following rules have no top-level test that checks them.
   crossings. The energies of those crossings are checked. With zero samples
   in place of the crossings before the reset, and with the samples held
   before it, the model differed from the design in some of these words.
-* The specification gives no outcome for a history read that ``rst_n`` meets
-  after its first access cycle and that completes after the reset. The
-  reference model accepts PSLVERR or any data for it. A read that completes
-  while ``rst_n`` is low must get PSLVERR.
-* The specification does not say whether a LUT access with ``rst_n`` low in
-  its setup cycle only is refused, nor how a LUT access that ``rst_n`` meets
-  after its first access cycle ends when it completes after the reset. The
-  reference model accepts either outcome, and a write in these cases may
-  leave the old or the new entries.
+* The specification does not say whether a LUT write refused for ``rst_n``
+  is done, nor whether a test-memory write refused for ``rst_n`` in its setup
+  cycle alone is. The reference model and ``reset_window_edge`` accept the
+  old or the new value of the word.
 * A read of ``OVERFLOW_COUNT`` or ``STATUS.OVERFLOW`` may count a drop from
   the cycle of its accept to four cycles later, because the specification
   gives the cycle in which the counter takes a drop but not the cycle from
