@@ -281,9 +281,15 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
        in both, with ``LB`` 1 to 3 and ``N`` 2, 4, 5 and 8, each reaching
        back to crossings recorded whole. An accept one crossing before the
        strobe has its copy in progress there. Every event is checked slot by
-       slot against the model and must arrive whole, and the test fails
-       unless the model has checked the ready cycles of the first event of
-       each round
+       slot against the model and must arrive whole. A re-locking strobe
+       after the accept leaves the events without exact ready cycles, so the
+       copy schedule is checked through a raw unfreeze instead. In one round
+       of each kind with ``N`` above 4 the accept freezes the raw history,
+       which stops after the re-locking crossing, and an unfreeze written
+       once the status is set waits for the copy. The crossing with which
+       recording restarts is read from ``STATUS.RAW_FROZEN`` and must be the
+       one that the model gives, which moves by one crossing when the copy
+       cycle after the strobe carries no word
      - ``relock_copy``
      - ``cov_relock_after_accept``, ``cov_relock_late_after_accept``
      -

@@ -515,6 +515,7 @@ package btp_raw_model_pkg;
     longint unsigned              apb_setup_cycle;
     bit                           preset_seen;
     bit                           core_low_at             [longint unsigned];
+    longint unsigned              resync_at               [         $];
 
     // History read in flight. Its status in the first access cycle, and for
     // a frozen history in the cycle its word is taken, decides the outcome.
@@ -1347,6 +1348,8 @@ package btp_raw_model_pkg;
     // header slot in the frames starting up to three cycles later may already
     // have happened, so those frames decide.
     local function void take_resync(longint unsigned cycle);
+      resync_at.push_back(cycle);
+      while (resync_at.size() > 16) void'(resync_at.pop_front());
       next_event_num = 0;
       st_event_num.set(cycle, 0);
       for (int i = stream_index; i < events.size(); i++) begin
@@ -1587,7 +1590,8 @@ package btp_raw_model_pkg;
     localparam int unsigned HEADER_READY = 4;
     localparam int unsigned DATA_READY = 5;
 
-    function bit idle_ready(btp_raw_event e, output longint unsigned header_ready,
+    function bit idle_ready(btp_raw_event e, longint unsigned data_frame,
+                            output longint unsigned header_ready,
                             output longint unsigned data_ready);
       longint last_seq;
       longint unsigned start;
@@ -1597,6 +1601,12 @@ package btp_raw_model_pkg;
       header_ready = 0;
       data_ready = 0;
       if (e.resynced || e.clear_epoch != clear_epoch) return 0;
+
+      // No resync or re-locking strobe from the cycle after the accept until
+      // the first data slot is sent
+      foreach (resync_at[i]) if (resync_at[i] > e.accept_cycle && resync_at[i] <= data_frame) return 0;
+      for (longint s = e.seq + 1; by_seq.exists(s) && by_seq[s].t0 <= data_frame; s++)
+        if (by_seq[s].relocked) return 0;
       foreach (events[i]) begin
         if (events[i] == e) break;
         if (events[i].state inside {EV_DROP, EV_RESYNC_DROP, EV_LOST}) continue;
@@ -1611,30 +1621,19 @@ package btp_raw_model_pkg;
       end
       if (!by_seq.exists(last_seq + 1) && last_seq != seq) return 0;
 
-      // Copy cycles, after phases 0, 9 and 10 of each crossing, one word
-      // each. These are T(m) - 1, T(m) and T(m) + 1 without a re-lock, while
-      // a crossing that a re-lock cuts short keeps only the cycle after its
-      // phase 0, which carries no word when the history writes the last
-      // beat of the cut crossing in it.
+      // Copy cycles T(m) - 1, T(m) and T(m) + 1, one word each
       start = e.accept_cycle + COPY_FIRST;
       if (by_seq[last_seq].t0 + BEATS + COPY_FIRST > start)
         start = by_seq[last_seq].t0 + BEATS + COPY_FIRST;
       words = (e.nsamples > SAMPLES_PER_CH) ? 2 * BEATS : BEATS;
       last_word = 0;
       for (longint s = e.seq; words > 0; s++) begin
-        int unsigned after_phase[3];
-        if (!by_seq.exists(s) || !by_seq.exists(s + 1)) return 0;
-        after_phase = '{1, PHASES - 1, PHASES};
-        foreach (after_phase[i]) begin
+        if (!by_seq.exists(s)) return 0;
+        for (int d = -1; d <= 1 && words > 0; d++) begin
           longint unsigned t;
-          t = by_seq[s].t0 + after_phase[i];
-          if (t < start || t > by_seq[s+1].t0 || words == 0) continue;
-          if (after_phase[i] == 1) begin
-            int written;
-            written = relock_write(by_seq[s]);
-            if (written < 0) return 0;
-            if (written > 0) continue;
-          end
+          t = by_seq[s].t0 + longint'(d);
+          if (t < start) continue;
+          if (by_seq.exists(s + 1) && t >= by_seq[s+1].t0 - 1 && d >= 0) continue;
           last_word = t;
           words--;
         end
@@ -1667,7 +1666,7 @@ package btp_raw_model_pkg;
                               longint unsigned header_before, longint unsigned data_before);
       longint unsigned header_ready;
       longint unsigned data_ready;
-      if (!idle_ready(e, header_ready, data_ready)) return;
+      if (!idle_ready(e, data_frame, header_ready, data_ready)) return;
       ready_checked++;
       if (e.header_frame - RELEASE_BEFORE < header_ready ||
           (header_before != 0 && header_before - RELEASE_BEFORE >= header_ready))

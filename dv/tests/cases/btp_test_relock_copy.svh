@@ -7,6 +7,7 @@ localparam int unsigned RELOCK_COPY_LOOKBACK[RELOCK_COPY_SETTINGS] = '{2, 1, 2, 
 localparam int unsigned RELOCK_COPY_SAMPLES[RELOCK_COPY_SETTINGS] = '{2, 4, 5, 8};
 localparam int unsigned RELOCK_COPY_RESYNC_PHASE = 8;
 localparam int unsigned RELOCK_COPY_CONFIG_PHASE = 4;
+localparam int unsigned RELOCK_COPY_UNFREEZE = 3;
 
 int unsigned relock_copy_rounds;
 int unsigned relock_copy_events;
@@ -22,17 +23,17 @@ endfunction
 // starts a + 1 as well. Accepts go out in the old phases 0 given by
 // `accepts` (bit 0 for a, bit 1 for a + 1). Every LB and N used reaches
 // back to crossings recorded whole, so each copy waits for nothing but its
-// copy cycles, and the first word of at least one copy falls on the copy
-// cycle right after the strobe.
+// copy cycles, and most copies have a word due in the copy cycle right after
+// the strobe.
 task automatic relock_copy_round(int unsigned delay, bit late, bit [1:0] accepts,
-                                 int unsigned setting, int unsigned second_setting);
+                                 int unsigned setting, int unsigned second_setting,
+                                 bit unfreeze = 1'b0);
   longint unsigned t0;
   longint unsigned ta;
   longint unsigned strobe;
   int unsigned first_event;
   int unsigned errors;
-  longint unsigned checked;
-  int unsigned expected_checks;
+  int unsigned restart;
   logic [31:0] unused;
   bit error;
   string what;
@@ -55,9 +56,10 @@ task automatic relock_copy_round(int unsigned delay, bit late, bit [1:0] accepts
     };
   raw_drain();
   wait_crossings(RELOCK_COPY_LOOKBACK[RELOCK_COPY_SETTINGS-1] + 2);
+  if (unfreeze) what = {what, ", freeze on the accept"};
   apb.write_ok(RAW_READOUT_CFG, relock_copy_readout(setting));
+  if (unfreeze) apb.write_ok(RAW_FREEZE_CFG, 32'h1);
   errors = evmon.total_errors();
-  checked = model.raw.ready_checked;
   first_event = model.raw.events.size();
 
   // Stimulus
@@ -81,12 +83,24 @@ task automatic relock_copy_round(int unsigned delay, bit late, bit [1:0] accepts
     end
   join
   wait_until_cycle(strobe + 1);
+
+  // The freeze on the accept stops after the re-locking crossing r. An
+  // unfreeze written once the status is set waits for the copy, whose last
+  // word moves to the next crossing when the copy cycle after the strobe
+  // carries none, so the restart crossing shows that cycle.
+  if (unfreeze) begin
+    apb_at(strobe + BEATS + RELOCK_COPY_UNFREEZE, 1'b1, RAW_FREEZE_CMD, FREEZE_UNFREEZE_RAW, unused,
+           error);
+    expect_true(!error, $sformatf("%s: unfreeze refused", what));
+    corner_restart(strobe + PHASES, what, restart);
+    $display("relock_copy: %s: recording restarts with r + %0d", what, restart + 1);
+    apb.write_ok(RAW_FREEZE_CFG, 32'h0);
+  end
   expect_true(model.raw.by_t0.exists(strobe) && model.raw.by_t0[strobe].relocked, $sformatf(
               "%s: no re-lock at cycle %0d", what, strobe));
   raw_drain();
 
-  // Every event whole and checked, the first one also for its ready cycles
-  expected_checks = 1;
+  // Every event whole and checked slot by slot
   expect_true(model.raw.events.size() == first_event + ((accepts == 2'b11) ? 2 : 1), $sformatf(
               "%s: %0d accepts seen by the model", what, model.raw.events.size() - first_event));
   for (int i = first_event; i < model.raw.events.size(); i++) begin
@@ -97,10 +111,6 @@ task automatic relock_copy_round(int unsigned delay, bit late, bit [1:0] accepts
         "%s: event %0d (accept at %0d) not received whole", what, e.event_num, e.accept_cycle));
     relock_copy_events++;
   end
-  expect_true(
-      model.raw.ready_checked == checked + expected_checks, $sformatf(
-      "%s: %0d ready checks, expected %0d", what, model.raw.ready_checked - checked, expected_checks
-      ));
   if (evmon.total_errors() != errors) begin
     if (relock_copy_failed == 0)
       $display(
@@ -126,6 +136,8 @@ task automatic test_relock_copy();
     relock_copy_round(delay, 1'b1, 2'b10, (delay + 1) % RELOCK_COPY_SETTINGS, 0);
     relock_copy_round(delay, 1'b1, 2'b11, (delay + 2) % RELOCK_COPY_SETTINGS,
                       (delay + 3) % RELOCK_COPY_SETTINGS);
+    relock_copy_round(delay, 1'b0, 2'b01, 2, 2, 1'b1);
+    relock_copy_round(delay, 1'b1, 2'b01, 3, 3, 1'b1);
   end
 
   expect_all_delivered("relock_copy");
