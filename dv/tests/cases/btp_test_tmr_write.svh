@@ -3,7 +3,9 @@
 // =============================================================================
 
 // Writes five cycles apart, read back at once. Five is prime to the scrub
-// period, so after SCRUB_PERIOD writes one of them has met the scrub.
+// period, so after SCRUB_PERIOD writes one of them has met the scrub. The
+// read of a channel register takes a wait state, which stands in for the
+// idle cycle after it.
 task automatic tmr_write_sweep(logic [19:0] addr, logic [31:0] bits, string what);
   bit covered[SCRUB_PERIOD];
   int unsigned hits;
@@ -27,7 +29,7 @@ task automatic tmr_write_sweep(logic [19:0] addr, logic [31:0] bits, string what
     apb.read_ok(addr, data);
     expect_true(data == value, $sformatf(
                 "%s written %h in cycle %0d reads %h", what, value, written, data));
-    wait_cycles(1);
+    wait_cycles(1 - int'(btp_ref_pkg::register_wait(addr, 1'b0)));
   end
   expect_true(hits == SCRUB_PERIOD, $sformatf(
               "%s: writes met %0d of %0d cycles of the scrub period", what, hits, SCRUB_PERIOD));
