@@ -332,7 +332,8 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``lock_accept``
      -
      - 55
-   * - Registers: map, access types, PSLVERR
+   * - Registers: map, access types, PSLVERR, the wait state of a channel or
+       coefficient read and none on any other register access
      - ``apb``, ``errors``, ``status_clear``
      -
      -

@@ -1604,7 +1604,9 @@ package btp_raw_model_pkg;
 
       // No resync or re-locking strobe from the cycle after the accept until
       // the first data slot is sent
-      foreach (resync_at[i]) if (resync_at[i] > e.accept_cycle && resync_at[i] <= data_frame) return 0;
+      foreach (resync_at[i]) begin
+        if (resync_at[i] > e.accept_cycle && resync_at[i] <= data_frame) return 0;
+      end
       for (longint s = e.seq + 1; by_seq.exists(s) && by_seq[s].t0 <= data_frame; s++)
         if (by_seq[s].relocked) return 0;
       foreach (events[i]) begin
