@@ -20,26 +20,28 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 # Reference of the port delays
 # -----------------------------------------------------------------------------
 # The flops across a unit's ports sit on the same clock tree, so its port
-# delays are taken from the clock at a first-level sink of the tree: the
-# first ungated register clock pin by name, or else the first clock-gate
-# clock pin. A hierarchical netlist before placement has an ideal clock and no
-# leaf pin on the clock net, and is timed from the clock port.
-set sinks {}
-set registers {}
+# delays are taken from the clock at a register of the unit: the first
+# ungated register by name, or the first register by name in a unit whose
+# registers are all gated. A clock-gate pin would sit a gate and a local tree
+# ahead of every flop. A hierarchical netlist before placement has an ideal
+# clock and no leaf pin on the clock net, and is timed from the clock port.
+set leaf_sinks 0
+set ungated {}
 foreach pin [get_pins -quiet -of_objects [get_nets -quiet clk]] {
   if {[get_property $pin is_hierarchical] || [get_property $pin direction] != "input"} {
     continue
   }
-  lappend sinks [get_full_name $pin]
+  incr leaf_sinks
   if {[get_property $pin is_register_clock]} {
-    lappend registers [get_full_name $pin]
+    lappend ungated [get_full_name $pin]
   }
 }
 set reference {}
-if {[llength $registers] > 0} {
-  set reference [list -reference_pin [get_pins [lindex [lsort $registers] 0]]]
-} elseif {[llength $sinks] > 0} {
-  set reference [list -reference_pin [get_pins [lindex [lsort $sinks] 0]]]
+if {[llength $ungated] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $ungated] 0]]]
+} elseif {$leaf_sinks > 0} {
+  set gated [lmap pin [all_registers -edge_triggered -clock_pins] {get_full_name $pin}]
+  set reference [list -reference_pin [get_pins [lindex [lsort $gated] 0]]]
 }
 
 # -----------------------------------------------------------------------------
