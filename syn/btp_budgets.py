@@ -269,6 +269,14 @@ def generate(conn, delays):
             break
     else:
         raise BudgetError("budgets did not settle, a combinational loop through units?")
+
+    # An output with a path from the unit's inputs that drives block ports
+    # only takes the block's whole budget, because no unit waits on it
+    for unit, (inputs, outputs, through) in delays.items():
+        for bus, (_, from_in) in outputs.items():
+            loads = loads_of.get((unit, bus), set())
+            if from_in is not None and loads and all(load[0] == TOP for load in loads):
+                arrival_out[(unit, bus)] = max(arrival_out[(unit, bus)], PERIOD - TOP_OUTPUT - WIRE)
     return arrival_in, arrival_out
 
 
