@@ -806,8 +806,10 @@ of the following table.
      - Minor
      - The specification (section STATUS fields) now clears them from the
        cycle after the first cycle of ``rst_n`` low, which the RTL does. The
-       model is not yet changed.
-     - ``soak`` small seed 149 (8,000 crossings)
+       model follows, and takes ``EVENT_NUM``, ``RAW_POS`` and ``SPY_POS``
+       exactly in the setup cycle of a read.
+     - ``soak`` small seed 149 (8,000 crossings) and large seed 33 (3,000
+       crossings)
    * - 65
      - A bank-swap request in the cycle of a resync applies to a crossing
        that the re-lock keeps from the FIR engines in the design, while the
@@ -815,8 +817,11 @@ of the following table.
        not say whether such a crossing takes a swap.
      - Minor
      - The specification (section Coefficient banks) now gives the RTL's
-       rule. The model is not yet changed.
-     - ``soak`` small seed 175 (8,000 crossings)
+       rule, and the model follows it. Crossing ``n`` keeps its swap when
+       the re-locking strobe comes in ``T(n) + 4``, and an earlier strobe
+       moves the swap to the re-locking crossing.
+     - ``soak`` small seed 175 (8,000 crossings) and large seed 109
+       (10,000 crossings)
    * - 66
      - The soak test raises "access queued too late" after a re-lock by an
        early strobe while it settles an unfreeze (large seeds 170 and 188 at

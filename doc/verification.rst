@@ -539,9 +539,12 @@ The following rules have no top-level test that checks them.
   cycle alone is. The reference model and ``reset_window_edge`` accept the
   old or the new value of the word.
 * A read of ``OVERFLOW_COUNT`` or ``STATUS.OVERFLOW`` may count a drop from
-  the cycle of its accept to four cycles later, because the specification
-  gives the cycle in which the counter takes a drop but not the cycle from
-  which a read returns it.
+  the cycle of its accept to four cycles later. The specification has the
+  drop show from ``T(a) + 3``, but the reference model decides a drop only
+  after such a read has completed. A read of ``STATUS.RESYNC_PENDING`` in the
+  three cycles after a resync, or after the strobe that ends it, may return
+  either value, where the specification gives the change from two cycles
+  after the port event.
 * An accept dropped in the last cycles before ``rst_n`` has no frame before
   the reset, and the first frame after the reset may or may not carry its
   ``OVERFLOW``. An accept that a resync meets before its drop is decided, and

@@ -41,6 +41,9 @@ package btp_raw_model_pkg;
   // The status fields of the raw path are read in the setup cycle, so a read
   // sees a change one access cycle after the field takes it.
   localparam int unsigned READ_EARLY = 1;
+
+  // An accept or resync at the ports shows in EVENT_NUM two cycles later
+  localparam int unsigned STATUS_SHOW = 2;
   localparam longint unsigned NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
   localparam int unsigned MAX_RAW_REPORTS = 30;
 
@@ -623,18 +626,19 @@ package btp_raw_model_pkg;
       copy_reset(cycle);
       reset_epoch = clear_epoch;
       count_clear_cycle = 0;
-      clear_status(st_raw_frozen, cycle);
-      clear_status(st_spy_frozen, cycle);
+      clear_status(st_raw_frozen, cycle + 1 + READ_EARLY);
+      clear_status(st_spy_frozen, cycle + 1 + READ_EARLY);
       overflow_clear_cycle = cycle + 1;
-      clear_status(st_event_num, cycle);
-      clear_status(st_raw_pos, cycle);
-      clear_status(st_spy_pos, cycle);
+      clear_status(st_event_num, cycle + 1);
+      clear_status(st_raw_pos, cycle + 1);
+      clear_status(st_spy_pos, cycle + 1);
     endfunction
 
     // A change scheduled after the reset, such as the end of a spy unfreeze,
-    // is dropped with it
-    local function void clear_status(btp_raw_timeline line, longint unsigned cycle);
-      if (line.latest() != 0 || line.from[$] > cycle + 1) line.set(cycle + 1, 0);
+    // is dropped with it. The frozen flags are kept by the cycle of a read's
+    // access, the other fields by the cycle in which they hold the value.
+    local function void clear_status(btp_raw_timeline line, longint unsigned from);
+      if (line.latest() != 0 || line.from[$] > from) line.set(from, 0);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1339,7 +1343,7 @@ package btp_raw_model_pkg;
             e.nsamples
         );
       next_event_num = (next_event_num + 1) % (1 << EVENT_NUM_W);
-      st_event_num.set(cycle, next_event_num);
+      st_event_num.set(cycle + STATUS_SHOW, next_event_num);
       if (freeze_raw_on_accept) trigger_raw(current.seq);
       if (freeze_spy_on_accept) trigger_spy(current.seq, cycle + 1);
     endfunction
@@ -1351,7 +1355,7 @@ package btp_raw_model_pkg;
       resync_at.push_back(cycle);
       while (resync_at.size() > 16) void'(resync_at.pop_front());
       next_event_num = 0;
-      st_event_num.set(cycle, 0);
+      st_event_num.set(cycle + STATUS_SHOW, 0);
       for (int i = stream_index; i < events.size(); i++) begin
         if (events[i].header_seen) continue;
         if (!(events[i].state inside {EV_PENDING, EV_KEEP, EV_MAYBE})) continue;
@@ -1918,9 +1922,9 @@ package btp_raw_model_pkg;
         end
         A_EVENT_NUM: begin
           expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
-          if (!in.apb_write && !st_event_num.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
-            report($sformatf("EVENT_NUM read %0d, expected %0d", in.apb_rdata, st_event_num.latest()
-                   ));
+          if (!in.apb_write && !st_event_num.allows(first - 1, first - 1, in.apb_rdata))
+            report($sformatf("EVENT_NUM read %0d, expected %0d", in.apb_rdata,
+                             st_event_num.value[st_event_num.index_at(first - 1)]));
           care = '0;
         end
         A_OVERFLOW_COUNT: begin
@@ -1944,14 +1948,16 @@ package btp_raw_model_pkg;
         end
         A_RAW_POS: begin
           expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
-          if (!in.apb_write && !st_raw_pos.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
-            report($sformatf("RAW_POS read %h, expected %h", in.apb_rdata, st_raw_pos.latest()));
+          if (!in.apb_write && !st_raw_pos.allows(first - 1, first - 1, in.apb_rdata))
+            report($sformatf("RAW_POS read %h, expected %h", in.apb_rdata,
+                             st_raw_pos.value[st_raw_pos.index_at(first - 1)]));
           care = '0;
         end
         A_SPY_POS: begin
           expected_error = in.apb_write ? EXPECT_1 : EXPECT_0;
-          if (!in.apb_write && !st_spy_pos.allows(cycle - 1 - RAW_SLACK, cycle, in.apb_rdata))
-            report($sformatf("SPY_POS read %h, expected %h", in.apb_rdata, st_spy_pos.latest()));
+          if (!in.apb_write && !st_spy_pos.allows(first - 1, first - 1, in.apb_rdata))
+            report($sformatf("SPY_POS read %h, expected %h", in.apb_rdata,
+                             st_spy_pos.value[st_spy_pos.index_at(first - 1)]));
           care = '0;
         end
         default: begin

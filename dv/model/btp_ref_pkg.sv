@@ -23,7 +23,8 @@ package btp_ref_pkg;
   // its old value after the event that changes it
   localparam int unsigned STATUS_SLACK = 3;
 
-  // XING_NUM and STATUS.LOCKED change in cycle T(n) + 2
+  // XING_NUM and STATUS.LOCKED change in cycle T(n) + 2, and an event at the
+  // ports shows in the flags and counters two cycles later
   localparam int unsigned STATUS_LEAD = 2;
 
   // Cycles after the upset in which a scrub must have counted it
@@ -326,6 +327,11 @@ package btp_ref_pkg;
       return value;
     endfunction
 
+    // Sets that would take effect with or after a clear at `cycle`
+    function void drop_sets_from(longint unsigned cycle);
+      events = events.find(e) with (!e.set || e.cycle < cycle);
+    endfunction
+
     // Events of one cycle go together, so that a set keeps winning over a
     // clear of the same cycle once they are folded into the base.
     function void prune(longint unsigned now);
@@ -346,22 +352,36 @@ package btp_ref_pkg;
     longint unsigned low;
     longint unsigned high;
     longint unsigned certain_at[$];
+    longint unsigned shows_at[$];
 
     function new();
       low  = 0;
       high = 0;
     endfunction
 
-    function void increment(longint unsigned cycle, longint unsigned lag = 1 + STATUS_SLACK);
+    // An increment with exact timing shows from cycle + lag, and one without
+    // may show at any point up to then
+    function void increment(longint unsigned cycle, longint unsigned lag = STATUS_LEAD,
+                           bit exact = 1);
       if (high < 64'hFFFF_FFFF) high++;
       certain_at.push_back(cycle + lag);
+      shows_at.push_back(exact ? cycle + lag : cycle);
     endfunction
 
     function void settle(longint unsigned cycle);
       while (certain_at.size() > 0 && certain_at[0] <= cycle) begin
         void'(certain_at.pop_front());
+        void'(shows_at.pop_front());
         if (low < 64'hFFFF_FFFF) low++;
       end
+    endfunction
+
+    // Largest value a read in `cycle` may return
+    function longint unsigned high_at(longint unsigned cycle);
+      longint unsigned result;
+      result = high;
+      foreach (shows_at[i]) if (shows_at[i] > cycle && result > low) result--;
+      return result;
     endfunction
 
     // A write clears. Increments still in flight may land on either side.
@@ -370,12 +390,14 @@ package btp_ref_pkg;
       high = high - low;
       low  = 0;
       certain_at.delete();
+      shows_at.delete();
     endfunction
 
     function void reset();
       low  = 0;
       high = 0;
       certain_at.delete();
+      shows_at.delete();
     endfunction
   endclass
 
@@ -520,7 +542,7 @@ package btp_ref_pkg;
     btp_raw_timeline st_locked;
     btp_ref_tracked st_resync;
     btp_raw_timeline st_bank;
-    btp_ref_tracked st_swap;
+    btp_raw_timeline st_swap;
     btp_raw_timeline st_xing;
     btp_ref_sticky fl_misaligned;
     btp_ref_sticky fl_input_error;
@@ -687,7 +709,7 @@ package btp_ref_pkg;
       swap_pending = 0;
       swap_next = 0;
       st_bank.set(cycle + 1, 0);
-      st_swap.set(cycle, 0);
+      st_swap.set(cycle + 1, 0);
     endfunction
 
     local function void core_reset(longint unsigned cycle);
@@ -697,6 +719,12 @@ package btp_ref_pkg;
       st_locked.set(cycle + 1, 0);
       st_resync.set(cycle, 0);
       st_xing.set(cycle + 1, 0);
+
+      // The commands and beats of the cycle before rst_n falls are ignored,
+      // so their flags, due in cycle + 1, never show.
+      fl_misaligned.drop_sets_from(cycle + 1);
+      fl_input_error.drop_sets_from(cycle + 1);
+      fl_cmd_error.drop_sets_from(cycle + 1);
       fl_misaligned.add(cycle + 1, 0);
       fl_input_error.add(cycle + 1, 0);
       fl_cmd_error.add(cycle + 1, 0);
@@ -766,7 +794,7 @@ package btp_ref_pkg;
 
     // A copy of a protected register was upset in this cycle
     function void note_tmr_upset(longint unsigned cycle);
-      counters[3].increment(cycle, SCRUB_SLACK);
+      counters[3].increment(cycle, SCRUB_SLACK, 0);
     endfunction
 
     function bit is_locked();
@@ -1186,6 +1214,13 @@ package btp_ref_pkg;
     // crossing, which are the first to see the cleared channel state.
     local function void do_relock(longint unsigned cycle);
       foreach (xings[i]) if (xings[i].frame_cycle() > cycle + RELOCK_KEEP) xings[i].frame_dropped = 1;
+
+      // A strobe in T(n) + 4 keeps crossing n from the FIR engines, but n
+      // still takes the swap meant for it, in T(n) + 5. An earlier strobe
+      // leaves that swap to the re-locking crossing.
+      foreach (xings[i]) begin
+        if (cycle == xings[i].t0 + X_BANK && xings[i].frame_dropped) take_bank(cycle, xings[i]);
+      end
       xings = xings.find(x) with (!x.frame_dropped || x.t0 + RELOCK_SCHED_DONE <= cycle);
       relock_state_pending = 1;
       relock_state_at = cycle + X_SCALE;
@@ -1235,7 +1270,7 @@ package btp_ref_pkg;
         bank = !bank;
         swap_pending = 0;
         st_bank.set(x.t0 + X_BANK_ACTIVE, bank);
-        if (!swap_next) st_swap.set(cycle, 0);
+        if (!swap_next) st_swap.set(x.t0 + X_BANK_ACTIVE, 0);
       end
       if (swap_next) begin
         swap_next = 0;
@@ -1702,9 +1737,8 @@ package btp_ref_pkg;
           if (tracked.size() > 1) care[ST_RESYNC] = 0;
           if (st_bank.steady(cycle, cycle, value)) expected[ST_BANK] = 1'(value);
           else care[ST_BANK] = 0;
-          st_swap.candidates(cycle, tracked);
-          expected[ST_SWAP] = tracked[0][0];
-          if (tracked.size() > 1) care[ST_SWAP] = 0;
+          if (st_swap.steady(cycle, cycle, value)) expected[ST_SWAP] = 1'(value);
+          else care[ST_SWAP] = 0;
           flag = fl_misaligned.at(cycle);
           expected[ST_MISALIGNED] = flag;
           if ($isunknown(flag)) care[ST_MISALIGNED] = 0;
@@ -1740,7 +1774,7 @@ package btp_ref_pkg;
           counters[d.index].settle(cycle);
           use_range = 1;
           low = counters[d.index].low;
-          high = counters[d.index].high;
+          high = counters[d.index].high_at(cycle);
         end
         REG_CH_CFG: begin
           expected[11:0] = pedestal[d.index];
@@ -1920,7 +1954,7 @@ package btp_ref_pkg;
           if (w[0] && !swap_pending) begin
             swap_pending = 1;
             swap_access  = cycle;
-            st_swap.set(cycle, 1);
+            st_swap.set(cycle + 1, 1);
           end else if (w[0] && !swap_next && swap_past_boundary(cycle)) begin
             swap_next = 1;
             swap_next_access = cycle;

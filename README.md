@@ -280,11 +280,8 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures are frozen flags read while `rst_n` is low (small seed 149, large seed 33, rule open), a bank swap at a re-lock (small seed 175, rule open), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. Design review, section Review of the layout and the wide soak runs, gives the classes. The crossing counts were chosen so that both runs end in about 40 minutes on a shared machine. |
-| `MISALIGNED` from a BCR just before `rst_n` | A misaligned BCR in the last cycle before a one-cycle `rst_n` sets `MISALIGNED` in the model's frames from the locking crossing on, where the RTL leaves it clear (small soak seed 13 at 15,000 crossings, frame at cycle 18,712). The interface specification (section Clocks and resets) now has the timing commands ignored in the last cycle before `rst_n` falls, so the RTL is right and the model is wrong. The model was not changed. |
-| Frozen flags read while `rst_n` is low | A `STATUS` read set up in a cycle with `rst_n` low returns the frozen flags still set, where the model has them clear (small soak seed 149 and large seed 33). The interface specification (section STATUS fields) now clears them from the cycle after the first cycle of `rst_n` low, and the raw-path fields of a read take their setup-cycle value, so a read set up in that first cycle returns them set. The model clears them at once and was not changed. |
+| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures were frozen flags read while `rst_n` is low (small seed 149, large seed 33) and a bank swap at a re-lock (small seed 175), both model faults that are now fixed (design review rows 64 and 65), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. On the current tree the small run passes 197 of 200 seeds, and the large run was not repeated. Small seeds 160 and 193 read `OVERFLOW_COUNT` as 3 and 14 where the model expects 0. In seed 160 the read is set up in the first cycle of a five-cycle `rst_n` (cycle 35,288), and the interface specification (sections Registers and STATUS fields) has the counter read in its access cycle, cleared from the cycle after the first cycle of `rst_n` low, so the RTL is wrong there. Seed 193 (cycle 71,349) was not traced. In small seed 168 the header slot of the frame at cycle 55,448 carries crossing 160, accepted after the resync at cycle 55,407, where the model expects the event of crossing 156, accepted before that resync. The cycle in which design and model part was not traced. Design review, section Review of the layout and the wide soak runs, gives the classes. The crossing counts were chosen so that both runs end in about 40 minutes on a shared machine. |
 | Soak test error after an early re-lock | In large soak seeds 170 and 188 (3,000 crossings) the soak test stops with "access queued too late" after a re-lock by an early strobe, while it settles an unfreeze. The design and the model are not involved, and the call that raises it was not traced. |
-| Bank swap for a crossing kept from the FIR engines | In large soak seed 109 (10,000 crossings) a swap request at `T(n) + 3` is followed by a re-lock at `T(n) + 4`, which keeps crossing `n` from the FIR engines, and by a second request in `T(n) + 5`. The RTL swaps for `n` and again for the re-locking crossing, so the frame of that crossing carries `BANK` 0 (cycle 11,375), where the model expects 1. In small soak seed 175 (8,000 crossings) a request in the cycle of a resync applies in the design to the crossing that the re-lock keeps from the engines, and the model moves it to the re-locking crossing. The interface specification (section Coefficient banks) now moves a swap to the re-locking crossing only when the strobe comes from `T(n) + 1` to `T(n) + 3`, and crossing `n` keeps it with the strobe at `T(n) + 4`, so the model is wrong in both seeds. It was not changed. |
 | Cover point of an unfreeze at a re-lock with a dropped accept missed | `cov_unfreeze_at_relock_accept_dropped` is hit by no test in either build, so that corner of the raw unfreeze is not reached. An unfreeze at a re-locking phase 0 without the drop is reached. The miss is listed for `make coverage`. |
 | Soak checks left open | The soak test sends every case for which the specification now gives a rule (section Freeze), with a cover point for each. A raw trigger sent while an unfreeze waits is settled in the model only when the soak test reads back the crossing with which recording restarted, so a directed test that sends one without that read-back leaves it unchecked without a report. Restart crossings that two crossing starts close together after a re-lock make ambiguous are left unchecked. An accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write occurs 0 to 5 times a seed, and no directed test aims at the exact cycle boundary of the rule that an unfreeze acts only when `STATUS.RAW_FROZEN` is set. The soak keeps the plusargs `+soak_no_resume_accepts` and `+soak_no_unlocked_triggers`, which leave out the two cases that the design got wrong before the fixes of the design review (rows 53 and 54). |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
@@ -292,7 +289,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Eleven units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane, the ingress front with its 12 macros, the framer and the FIR feed at the small build's size. History, readout and peak did not complete (section Layout). The routing violations of the framer and the FIR feed sat on the wide AND-OR cells, and with those cells kept out both routed clean. History, readout and peak have the same setting but no run with it. History, readout and peak were not laid out on the current RTL, and their clock tree is the open fault (next row). `make power-routed` counts the units without a layout from the synthesized netlist. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). Keeping the gated trees out of the latency balancing, or building them with the register tree, was not tried, and history, readout and peak have no layout on the current RTL. |
-| Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts PSLVERR or any data for a history read that `rst_n` meets after its first access cycle, either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, while a clear of the counter is checked exactly against the cycle `T(a) + 2` in which the specification now has the drop counted. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
+| Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
 | Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
