@@ -45,6 +45,11 @@ OUTPUT_LEVELS = list(range(300, PERIOD, 100))
 FLOP_SETUP    = 40
 LATCH_SETUP   = 100
 
+# A path through a unit also passes its input and output port buffers. The
+# tile and the memory windows missed their first budgets by 60.5 and 14.4 ps
+# on such paths, so theirs carry this much more.
+THROUGH_EXTRA = {"ctrl_tile": 60, "ctrl_windows": 60}
+
 
 class BudgetError(Exception):
     pass
@@ -259,6 +264,7 @@ def generate(conn, delays):
                     changed = True
             for bus, (from_reg, _) in outputs.items():
                 estimate = max([layout(from_reg)] + [arrival_in[(unit, source)] + layout(delay)
+                                                     + THROUGH_EXTRA.get(unit, 0)
                                                      for (source, target), delay in through.items()
                                                      if target == bus])
                 value = level(estimate)
