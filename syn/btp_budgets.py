@@ -46,9 +46,9 @@ FLOP_SETUP    = 40
 LATCH_SETUP   = 100
 
 # A path through a unit also passes its input and output port buffers. The
-# tile and the memory windows missed their first budgets by 60.5 and 14.4 ps
-# on such paths, so theirs carry this much more.
-THROUGH_EXTRA = {"ctrl_tile": 60, "ctrl_windows": 60}
+# tile, the memory windows and the APB slave missed their first budgets by
+# 60.5, 14.4 and 5.1 ps on such paths, so theirs carry this much more.
+THROUGH_EXTRA = {"ctrl_tile": 60, "ctrl_windows": 60, "ctrl_apb": 60}
 
 
 class BudgetError(Exception):

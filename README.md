@@ -138,7 +138,7 @@ The figures below were measured with the make target named in each row.
 | Cells and macros, small build after synthesis | | 183,788 cells and 33 fakeram macros with the macro pin latches (1,609 `DLLx1` latches). Before them 182,628 cells (control 76,588, FIR 35,418, readout 25,644 with 6 macros, ingress 16,990 with 12, history 14,923 with 13, peak 7,835 with 2, framer 5,066, top level 164) | `make synth BTP_BUILD=small` |
 | Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
 | Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
-| Dynamic power with channels 16 to 63 masked, with the routed units | below 40 % of all enabled, on the routed netlist | 36.4 % (14.98 mW masked, 41.19 mW enabled), with 9 of the 14 layout units routed: the 12 FIR engines, the 8 ingress lanes, the ingress front, the 64 configuration tiles, the APB slave, the global registers, the memory windows, the status registers and the crossing timer. Each of their instances was replayed at its ports on its unit's routed netlist, with every known output compared in every cycle (90 replays for each of the three masks, all passed, after the RTL power test passed), and read into OpenSTA with its extracted parasitics, 100 % of flop outputs annotated. Framer, history, readout, peak and the FIR feed (26.0 mW of the enabled figure) are counted from the synthesized-netlist figures of the power row above. A routed unit includes its own clock tree (the 64 tiles take 0.556 mW, against 0.064 mW synthesized), and the clock distribution between units is in no figure. The scattered mask gives 68.7 %, for information | `make power-routed` |
+| Dynamic power with channels 16 to 63 masked, with the routed units | below 40 % of all enabled, on the routed netlist | 36.4 % (14.98 mW masked, 41.19 mW enabled), on the layouts made before the port budgets and the registered tile read select, with 9 of the 14 layout units routed: the 12 FIR engines, the 8 ingress lanes, the ingress front, the 64 configuration tiles, the APB slave, the global registers, the memory windows, the status registers and the crossing timer. Each of their instances was replayed at its ports on its unit's routed netlist, with every known output compared in every cycle (90 replays for each of the three masks, all passed, after the RTL power test passed), and read into OpenSTA with its extracted parasitics, 100 % of flop outputs annotated. Framer, history, readout, peak and the FIR feed (26.0 mW of the enabled figure) are counted from the synthesized-netlist figures of the power row above. A routed unit includes its own clock tree (the 64 tiles take 0.556 mW, against 0.064 mW synthesized), and the clock distribution between units is in no figure. The scattered mask gives 68.7 %, for information | `make power-routed` |
 
 ## Layout
 
@@ -184,23 +184,34 @@ synthesis places no buffer after the gate, and the gates of macros use the x4
 cell. Every macro input passes a lockup latch on a logic clock gate of its
 own, so the macro pins hold until the falling edge after the macro edge
 wherever the macro gate is placed. In peak, history and readout, timing is
-repaired again after global route. The units that completed a layout are given
-in the following table, with slack in ps at the slow (WC) and fast (BC)
-corners.
+repaired again after global route. The units laid out with the port budgets
+of the current tree are given in the following table, with slack in ps at the
+slow (WC) and fast (BC) corners from `make pnr` (`btp_pnr_report.py`).
 
-| Unit laid out | Build | Cells | Macros | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Make target |
-|---|---|---|---|---|---|---|---|---|
-| `btp_fir_engine`, one of the twelve engines | large | 8,489 | 0 | 0 | 0 | +1041.3 / +1666.2 | +20.8 / +19.1 | `make pnr PNR_UNIT=fir_engine` |
-| `btp_xing_timer`, the crossing timer of control | large | 1,461 | 0 | 0 | 0 | +630.4 / +998.6 | +47.9 / +33.9 | `make pnr PNR_UNIT=xing_timer` |
-| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,157 | 0 | 0 | 0 | +861.9 / +1099.0 | +104.4 / +65.6 | `make pnr PNR_UNIT=ctrl_tile` |
-| `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,615 | 0 | 0 | 0 | +838.6 / +1097.5 | +61.1 / +32.0 | `make pnr PNR_UNIT=ctrl_windows` |
-| `btp_ctrl_regs`, the global registers | large | 4,606 | 0 | 0 | 0 | +901.6 / +1103.0 | +68.9 / +33.8 | `make pnr PNR_UNIT=ctrl_regs` |
-| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress | large | 2,168 | 12 | 0 | 0 | +817.8 / +1072.9 | +21.2 / +22.3 | `make pnr PNR_UNIT=ingress_front` |
-| `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die for its 2,764 pins | large | 4,275 | 0 | 0 | 0 | +790.9 / +1089.7 | +64.0 / +40.6 | `make pnr PNR_UNIT=ctrl_apb` |
-| `btp_status_regs` | large | 257 | 0 | 0 | 0 | +977.1 / +1170.5 | +47.1 / +32.1 | `make pnr PNR_UNIT=status_regs` |
-| `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,031 | 0 | 0 | 0 | +751.3 / +1048.3 | +36.0 / +18.0 | `make pnr PNR_UNIT=ingress_lane` |
-| `btp_framer`, at 30 % utilization with the wide AND-OR cells kept out | large | 17,412 | 0 | 0 | 0 | +842.6 / +1120.3 | +34.6 / +23.3 | `make pnr PNR_UNIT=framer` |
-| `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 14,376 | 0 | 0 | 0 | +245.0 / +730.2 | +50.0 / +23.6 | `make pnr PNR_UNIT=fir_feed` |
+| Unit laid out | Build | Cells | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Result |
+|---|---|---|---|---|---|---|---|
+| `btp_fir_engine`, one of the twelve engines | large | 8,926 | 0 | 0 | +126.2 / +207.7 | +42.7 / +17.4 | passes |
+| `btp_xing_timer`, the crossing timer of control | large | 1,531 | 0 | 0 | +2.1 / +73.1 | +31.1 / +18.7 | passes |
+| `btp_ctrl_regs`, the global registers | large | 4,630 | 0 | 0 | +10.3 / +118.9 | +37.3 / +21.0 | passes |
+| `btp_status_regs` | large | 264 | 0 | 0 | +6.5 / +74.5 | +34.7 / +22.2 | passes |
+| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,206 | 0 | 0 | +9.6 / +155.8 | +69.6 / +30.9 | passes |
+| `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,622 | 0 | 0 | +25.2 / +160.9 | +49.6 / +24.7 | passes |
+| `btp_framer`, at 30 % utilization with the wide AND-OR cells kept out | large | 18,062 | 0 | 0 | +16.3 / +74.4 | +35.0 / +14.7 | passes |
+| `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 15,332 | 0 | 0 | -206.8 / +147.4 | +35.5 / +16.8 | fails setup at WC |
+APB_ROW
+LANE_ROW
+FRONT_ROW
+
+The FIR feed misses its budget on the path from the timer's phase through the
+coefficient select to `job_coef` (arrival 2,061 ps against 1,855 ps). The
+engine that takes `job_coef` has it as an input at 1,750 ps and reaches its
+flops about 100 ps later, so the budget table leaves the margin of that
+connection with the engine rather than sharing it. The tile and the memory
+windows missed their first budgets by 60.5 and 14.4 ps on paths through them
+(and the tile by 113.6 ps before its port delays were taken from a register),
+so the paths through those two units carry 60 ps more for their port buffers.
+The APB slave missed by 27.9 ps from `window_refused` to `prdata` before its
+outputs that drive only block ports took the block's budget.
 
 The FIR feed takes both coefficient banks of every channel, which gives it
 12,738 pins and over 40,000 cells in the large build. Two attempts on a die
@@ -264,7 +275,8 @@ beat, now in the RTL, the same run had 304 negative endpoints and a worst hold
 slack of -76.9 ps, with 106 delay buffers. No history, readout or peak layout
 was run past clock-tree synthesis in this work.
 
-The other units of `PNR_UNITS` did not complete a layout. Their sizes and best
+The other units of `PNR_UNITS` did not complete a layout, and none of them was
+run with the port budgets or the complete layout wrappers. Their sizes and best
 figures are given in the following table. Generic cells are the count of
 `make -C syn pnr-size` on the RTL before this work's changes, with clock gates
 and macros counted as one cell each. The other cell counts come from the flow. A run that the
@@ -287,10 +299,12 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Eleven units completed a layout and meet every criterion: the FIR engine, the crossing timer, the configuration tile, the APB slave, the global registers, the memory windows, the status registers, the ingress lane, the ingress front with its 12 macros, the framer and the FIR feed at the small build's size. History, readout and peak did not complete (section Layout). The routing violations of the framer and the FIR feed sat on the wide AND-OR cells, and with those cells kept out both routed clean. History, readout and peak have the same setting but no run with it. History, readout and peak were not laid out on the current RTL, and their clock tree is the open fault (next row). `make power-routed` counts the units without a layout from the synthesized netlist. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. With the port budgets, PASSLIST meet every criterion (section Layout). The FIR feed misses its budget by 206.8 ps at the slow corner, FAILLIST History, readout and peak did not complete a layout and were not run with the port budgets or the complete wrappers, and their clock tree is the open fault (next row). `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). Keeping the gated trees out of the latency balancing, or building them with the register tree, was not tried, and history, readout and peak have no layout on the current RTL. |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
-| Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. |
+| Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. The registered tile read select, the APB slave's reset response and the raw copy hold of the current RTL, and the narrowed reset exception and failing verdicts of the timing scripts, were not run through `make synth` of either build. |
+| Port budgets of chains through several units | `make -C syn budgets` estimates from the synthesized units that three chains overrun the cycle once every unit and wire takes its share: the timer's resync through the readout's ready count and the framer's take count back into the readout (788 ps short into a readout flop), the readout's copy read request into the history (304 ps short) and the raw beat enable from the ingress into the history (226 ps short). Readout and history have no layout, so these are estimates. Each chain needs a register at one of its boundaries, which moves the cycle of a rule of the interface specification, and none was added. |
+| Port budgets leave each connection's margin with the receiver | The budget table gives an output the delay of its synthesized unit grown for layout and rounded up, and its receivers all the rest of the cycle. An output whose unit needs more than that estimate fails although the connection has room, as the FIR feed does against the FIR engine. Sharing the margin of each connection between its two ends, and an allowance for the port buffers of every path through a unit, would change most rows of the table and need every unit laid out again. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant proofs start from zero | The eqy proofs of rows 13 and 24 give every flop an initial value of zero on both sides, because without one the base case of the sat strategy has no solution and a planted fault in a flop of the peak unit passed. They prove equivalence from that state under any inputs, resets included, and not from any state. Row 13 was also proved with the sby strategy from any state in the small build, which `make mutants` does not run. |
