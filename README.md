@@ -71,6 +71,8 @@ Icarus Verilog.
 | `make synth` | OpenROAD flow synthesis of the large build for ASAP7 (`BTP_BUILD=small` for the small build), then OpenSTA setup and hold at the slow and fast corners. The resets are not buffered before placement, so their paths into flops, latches, macro pins and clock-gate enables are left untimed, while their paths to `prdata`, `pready` and `pslverr` are timed and reported apart. The target fails when a slack figure of either report is negative or missing, the figures past and into the lockup latches included |
 | `make pnr` | Layout unit by unit from one `syn/config.mk` and one `syn/constraint.sdc`, then the routed checks of `syn/btp_pnr_report.py` |
 | `make -C syn synth-unit-<unit>` | One layout unit through the flow's synthesis, then OpenSTA at the slow and fast corners before placement, with the reset paths and the pass criterion of `make synth`. A unit whose outputs no reset reaches reports that in place of the reset figures |
+| `make -C syn budget-check` | The connectivity of the whole block from the RTL against the port budgets of `syn/btp_budgets.tsv`: every connection between units leaves 150 ps of wire, and every port that a unit uses is a port of its layout wrapper. `make pnr` runs it first |
+| `make -C syn budgets` | Every layout unit synthesized alone, the delays at its ports (`btp_boundary.tcl`), then the port budgets drawn again into `syn/btp_budgets.tsv`, with the inputs whose estimated paths overrun the cycle printed |
 | `make -C syn pnr-size` | The generic-cell count of each layout unit in Yosys alone, without the OpenROAD flow |
 | `make netlist-x` | The synthesized netlist in Icarus from unknown state, checking that every control output is known after reset and that no macro is clocked without `ce_in` |
 | `make netlist-test` | `smoke` and the TMR upset test on a synthesized netlist (`NETLIST_BUILD=large` or `small`) |
@@ -90,28 +92,20 @@ call and every such wait became a trigger of its own, which took Verilator
 most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME, on eight
-cores shared with a layout and a soak run, are given in the following table.
-The run was made before two fixes of the raw-path model, a change of
-`raw_freeze_corners` and the fix that drops a `FREEZE_CMD` write while `rst_n`
-is low, and it failed in one step. `make coverage`
-found `cov_unfreeze_at_relock_accept_dropped` missed in both builds, because
-the version of `raw_freeze_corners` that checks the restart crossing exactly
-no longer reached it. The test was then changed to reach it again and to fail
-if it does not. On the final tree, `make test COVERAGE=1` and `make coverage-report` were
-run again (128 of 128 runs passed, every cover point hit in both builds), as
-were `make formal` (17 of 17), `make lint` and mutant 22, whose line the last
-fix moved (killed by `apb`). The run used 73 minutes of user CPU time. No
-two-core run was made on this tree.
+cores shared with four layouts, are given in the following table. The run was
+made on the current RTL, testbench and scripts of `make ci`, before the last
+commits to the documents and to the port-budget table of the layout, which
+`make ci` does not read. No two-core run was made.
 
 | Step | 8 cores | Result |
 |---|---|---|
-| `lint` | 32 s | passed |
-| `elab` | 30 s | passed |
-| `test` (coverage builds) | 845 s | 128 of 128 runs passed (again on the final tree) |
-| `coverage` | 4 s | failed on the missed cover point above. On the final tree: lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), cover points 106 of 106 (large) and 101 of 101 (small) |
-| `formal` | 196 s | passed, 17 of 17 tasks |
-| `mutants` | 973 s | passed. 27 killed, 2 proved equivalent, 1 waived |
-| Total | 2,082 s (34.7 min) | |
+| `lint` | 20 s | passed |
+| `elab` | 21 s | passed |
+| `test` (coverage builds) | 284 s | 132 of 132 runs passed |
+| `coverage` | 2 s | passed. Lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.2 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
+| `formal` | 63 s | passed, 17 of 17 tasks |
+| `mutants` | 341 s | passed. 27 killed, 2 proved equivalent, 1 waived |
+| Total | 731 s (12.2 min) | |
 
 ## Measured results
 
@@ -124,10 +118,10 @@ The figures below were measured with the make target named in each row.
 | FIR outputs against SciPy `lfilter` | exact | all exact: 26,217 outputs (large), 17,463 (small) | `make test` (`fir_unit`) |
 | Pulses above 10 counts assigned to the right crossing, 1 LSB rms noise | at least 99 % | 99.90 % (2,090 of 2,092, large), 99.80 % (1,482 of 1,485, small), misses printed | `make test` (`pulses`) |
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
-| RTL line and branch coverage, both builds | 90 % each | lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.1 % (small), no exclusions, on the final tree | `make coverage` |
-| Cover points of the test plan | every point hit | 106 of 106 (large), 101 of 101 (small), on the final tree | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 196 s with 2 jobs | `make formal` |
-| One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 27 of 30 killed, 2 proved equivalent with eqy (rows 13 and 24, both builds), 1 waived as equivalent (row 28), none listed, in the CI run above. Mutant 23 is killed by `raw_ready` in the small build, and the eqy proofs start every flop from zero (test plan, section Mutants, and known issues). No row has left the table, and rows 7 and 26 were rewritten with their statements, each with the same fault | `make mutants` |
+| RTL line and branch coverage, both builds | 90 % each | lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.2 % (small), no exclusions, in the CI run above | `make coverage` |
+| Cover points of the test plan | every point hit | 110 of 110 (large), 105 of 105 (small), in the CI run above | `make coverage` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 63 s with 2 jobs | `make formal` |
+| One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 27 of 30 killed, 2 proved equivalent with eqy (rows 13 and 24, both builds), 1 waived as equivalent (row 28), none listed, in the CI run above. Mutant 23 is killed by `raw_ready` in the small build, and the eqy proofs start every flop from zero (test plan, section Mutants, and known issues). No row has left the table, and rows 7, 10 and 26 were rewritten with their statements, each with the same fault | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | On the RTL before the macro pin latches, the peak read-ahead and the history-read and resync fixes: +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner, on the RTL before the macro pin latches (see known issues). The large build was not synthesized again after them | `make synth` |
 | Cells and macros, large build after synthesis | | 569,349 cells and 43 fakeram macros (control 288,832 with its 64 configuration tiles, FIR 137,179, ingress 53,647 with 12 macros, peak 24,892 with 8, readout 25,535 with 6, history 23,604 with 17, framer 15,492, top level 168) | `make synth` |
