@@ -155,18 +155,19 @@ block port, leaves 150 ps for the wire between them, and unless every port
 that a unit uses is a port of its layout wrapper. The block ports get 450 ps
 outside the block on each side. Every unit output changes no earlier than
 25 ps after the edge, which every unit input assumes for hold. Port delays
-are taken from the clock at a first-level sink of the tree, the first ungated
-register by name or else the first clock gate, because the flops across the
-ports sit on the same clock tree. `make -C syn budgets` draws the table again
+are taken from the clock at the first ungated register of the unit by name,
+or at its first register by name when every register is gated, because the
+flops across the ports sit on the same clock tree. `make -C syn budgets` draws the table again
 from every unit synthesized alone (`btp_boundary.tcl` gives its port delays).
 It sets each output to the delay of its unit's synthesized netlist, grown by
-10 % and 30 ps for layout and rounded up to 100 ps, and each input to the
-latest output that drives it plus the wire, and it prints the inputs whose
-estimated paths then overrun the cycle. The chip assembling the units must
+10 % and 30 ps for layout and rounded up to 100 ps (60 ps more on the paths
+through the tile, the memory windows and the APB slave, below), each output
+with a path from its unit's inputs that drives block ports only to the block's
+budget, and each input to the latest output that drives it plus the wire, and
+it prints the inputs whose estimated paths then overrun the cycle. The chip assembling the units must
 keep every connection between two units within the 150 ps of wire.
 
-`make pnr` runs the units
-of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
+`make pnr` runs the units of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
 The default list covers the whole large build, except that the FIR feed is
 laid out at the small build's size (below), and `make -C syn pnr-size` gives
 the generic-cell count of each unit from Yosys alone, without the flow. Most
@@ -185,27 +186,34 @@ slow (WC) and fast (BC) corners from `make pnr` (`btp_pnr_report.py`).
 | Unit laid out | Build | Cells | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|
 | `btp_fir_engine`, one of the twelve engines | large | 8,926 | 0 | 0 | +126.2 / +207.7 | +42.7 / +17.4 | passes |
-| `btp_xing_timer`, the crossing timer of control | large | 1,531 | 0 | 0 | +2.1 / +73.1 | +31.1 / +18.7 | passes |
-| `btp_ctrl_regs`, the global registers | large | 4,630 | 0 | 0 | +10.3 / +118.9 | +37.3 / +21.0 | passes |
-| `btp_status_regs` | large | 264 | 0 | 0 | +6.5 / +74.5 | +34.7 / +22.2 | passes |
-| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,206 | 0 | 0 | +9.6 / +155.8 | +69.6 / +30.9 | passes |
+| `btp_xing_timer`, the crossing timer of control | large | 1,524 | 0 | 0 | +2.2 / +73.0 | +33.5 / +20.1 | passes |
+| `btp_ctrl_regs`, the global registers | large | 4,643 | 0 | 0 | +8.9 / +116.1 | +35.5 / +20.4 | passes |
+| `btp_status_regs` | large | 266 | 0 | 0 | +6.8 / +74.6 | +32.8 / +21.6 | passes |
+| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,209 | 0 | 0 | +14.2 / +160.7 | +74.1 / +29.5 | passes |
 | `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,622 | 0 | 0 | +25.2 / +160.9 | +49.6 / +24.7 | passes |
 | `btp_framer`, at 30 % utilization with the wide AND-OR cells kept out | large | 18,062 | 0 | 0 | +16.3 / +74.4 | +35.0 / +14.7 | passes |
 | `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 15,332 | 0 | 0 | -206.8 / +147.4 | +35.5 / +16.8 | fails setup at WC |
-APB_ROW
-LANE_ROW
+| `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die | large | 4,302 | 0 | 0 | +40.6 / +123.3 | +16.7 / +0.6 | passes |
+| `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,135 | 0 | 0 | -1.0 / +37.3 | +42.5 / +16.5 | fails setup at WC |
 FRONT_ROW
 
+The ingress lane misses by 1.0 ps on the path from `output_enable` through it
+to `sat`, a path through the unit as in the tile and the memory windows below.
 The FIR feed misses its budget on the path from the timer's phase through the
 coefficient select to `job_coef` (arrival 2,061 ps against 1,855 ps). The
 engine that takes `job_coef` has it as an input at 1,750 ps and reaches its
-flops about 100 ps later, so the budget table leaves the margin of that
-connection with the engine rather than sharing it. The tile and the memory
+flops through little logic (41 ps before placement), so the budget table
+leaves the margin of that connection with the engine rather than sharing it. The tile and the memory
 windows missed their first budgets by 60.5 and 14.4 ps on paths through them
 (and the tile by 113.6 ps before its port delays were taken from a register),
-so the paths through those two units carry 60 ps more for their port buffers.
+because the estimate leaves out the port buffers of a path through a unit, so
+the paths through those two units carry 60 ps more.
 The APB slave missed by 27.9 ps from `window_refused` to `prdata` before its
-outputs that drive only block ports took the block's budget.
+outputs that drive only block ports took the block's budget, and then by
+5.1 ps from `presetn` to `coef_write`, after which its paths carry the same
+60 ps. The APB slave, the tile, the global and status registers and the
+timer were laid out again with that table, whose rows for the other units did
+not change.
 
 The FIR feed takes both coefficient banks of every channel, which gives it
 12,738 pins and over 40,000 cells in the large build. Two attempts on a die
