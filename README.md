@@ -195,12 +195,12 @@ slow (WC) and fast (BC) corners from `make pnr` (`btp_pnr_report.py`).
 | `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 15,332 | 0 | 0 | -206.8 / +147.4 | +35.5 / +16.8 | fails setup at WC |
 | `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die | large | 4,302 | 0 | 0 | +40.6 / +123.3 | +16.7 / +0.6 | passes |
 | `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,135 | 0 | 0 | -1.0 / +37.3 | +42.5 / +16.5 | fails setup at WC |
+| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress, with its 12 macros | large | 3,071 | 0 | 0 | -42.2 / +24.1 past the latches | +24.2 / +12.3 | fails setup at WC |
 
 The ingress lane misses by 1.0 ps on the path from `output_enable` through it
 to `sat`, a path through the unit as in the tile and the memory windows below.
-The ingress front has no result: its layout was in detailed routing at the end
-of this work, and its global route estimated -55.9 ps on such a path, from
-`mask_next` to `port_enable`.
+The ingress front misses by 42.2 ps on such a path, from `mask_next` to
+`port_enable`.
 The FIR feed misses its budget on the path from the timer's phase through the
 coefficient select to `job_coef` (arrival 2,061 ps against 1,855 ps). The
 engine that takes `job_coef` has it as an input at 1,750 ps and reaches its
@@ -303,7 +303,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. With the port budgets, eight units meet every criterion (section Layout): the FIR engine, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the framer and the APB slave. The FIR feed misses its budget by 206.8 ps and the ingress lane by 1.0 ps at the slow corner. The ingress front was in detailed routing at the end of this work, after a global route that estimated -55.9 ps from `mask_next` to `port_enable`, a path through the unit like those that the tile, the memory windows and the APB slave first missed, and it has no result. History, readout and peak did not complete a layout and were not run with the port budgets or the complete wrappers, and their clock tree is the open fault (next row). `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. With the port budgets, eight units meet every criterion (section Layout): the FIR engine, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the framer and the APB slave. The FIR feed misses its budget by 206.8 ps, the ingress front by 42.2 ps and the ingress lane by 1.0 ps at the slow corner, the front and the lane on paths through the unit like those that the tile, the memory windows and the APB slave first missed. History, readout and peak did not complete a layout and were not run with the port budgets or the complete wrappers, and their clock tree is the open fault (next row). `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). Keeping the gated trees out of the latency balancing, or building them with the register tree, was not tried, and history, readout and peak have no layout on the current RTL. |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
 | Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. The registered tile read select, the APB slave's reset response and the raw copy hold of the current RTL, and the narrowed reset exception and failing verdicts of the timing scripts, were not run through `make synth` of either build. |
