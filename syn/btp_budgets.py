@@ -102,8 +102,6 @@ def port_use(modules, module_type):
     for cell in module["cells"].values():
         for bits in cell["connections"].values():
             used.update(b for b in bits if isinstance(b, int))
-    for name, net in module.get("netnames", {}).items():
-        pass
     return {port for port, info in module["ports"].items() if used & set(info["bits"])}
 
 
