@@ -37,18 +37,20 @@ TOP_INPUT   = 450
 TOP_OUTPUT  = 450
 
 # Arrival levels of unit outputs. A layout grows a path of the synthesized
-# netlist by about a quarter plus its buffers, and a level keeps a small
+# netlist by about a tenth plus its buffers, and a level keeps a small
 # change in one unit from moving the budgets of the next.
 LAYOUT_SCALE  = 1.1
 LAYOUT_EXTRA  = 30
-OUTPUT_LEVELS = list(range(300, PERIOD, 100))
+LEVEL_STEP    = 100
+FIRST_LEVEL   = 300
 FLOP_SETUP    = 40
 LATCH_SETUP   = 100
 
-# A path through a unit also passes its input and output port buffers. The
-# tile, the memory windows and the APB slave missed their first budgets by
-# 60.5, 14.4 and 5.1 ps on such paths, so theirs carry this much more.
-THROUGH_EXTRA = {"ctrl_tile": 60, "ctrl_windows": 60, "ctrl_apb": 60}
+# A path through a unit also passes the unit's input and output port
+# buffers, which the synthesized netlist does not have. The tile, the memory
+# windows and the APB slave missed their first budgets by 60.5, 14.4 and
+# 5.1 ps on such paths.
+PORT_BUFFERS = 60
 
 
 class BudgetError(Exception):
@@ -230,58 +232,134 @@ def layout(delay):
     return 0.0 if delay is None else delay * LAYOUT_SCALE + LAYOUT_EXTRA
 
 
-def level(arrival):
-    for step in OUTPUT_LEVELS:
-        if arrival <= step:
-            return step
-    return int(math.ceil(arrival / 100.0) * 100)
+def level_up(arrival):
+    return max(FIRST_LEVEL, int(math.ceil(arrival / LEVEL_STEP) * LEVEL_STEP))
+
+
+def level_down(arrival):
+    return int(math.floor(arrival / LEVEL_STEP) * LEVEL_STEP)
+
+
+def through_delay(delay):
+    return layout(delay) + PORT_BUFFERS
 
 
 # -----------------------------------------------------------------------------
 # Budgets
 # -----------------------------------------------------------------------------
+def settle(step):
+    for _ in range(2 * len(UNITS) + 4):
+        if not step():
+            return
+    raise BudgetError("budgets did not settle, a combinational loop through units?")
+
+
+def estimate(delays, drivers_of, fixed_out=None):
+    """Earliest arrival of every port from the synthesized delays, outputs on levels.
+    fixed_out gives outputs a floor, which the estimate may only raise."""
+    arrival_in, arrival_out = {}, dict(fixed_out or {})
+
+    def step():
+        changed = False
+        for unit, (inputs, outputs, through) in delays.items():
+            for bus in inputs:
+                value = max([TOP_INPUT + WIRE] + [arrival_out.get(d, TOP_INPUT) + WIRE
+                                                   for d in drivers_of.get((unit, bus), ())
+                                                   if d[0] != TOP])
+                if arrival_in.get((unit, bus)) != value:
+                    arrival_in[(unit, bus)] = value
+                    changed = True
+            for bus, (from_reg, _) in outputs.items():
+                value = level_up(max([layout(from_reg)]
+                                     + [arrival_in[(unit, source)] + through_delay(delay)
+                                        for (source, target), delay in through.items()
+                                        if target == bus]))
+                value = max(value, (fixed_out or {}).get((unit, bus), 0))
+                if arrival_out.get((unit, bus)) != value:
+                    arrival_out[(unit, bus)] = value
+                    changed = True
+        return changed
+
+    settle(step)
+    return arrival_in, arrival_out
+
+
+def required(delays, loads_of):
+    """Latest arrival of every port that still meets the cycle at every receiving flop"""
+    required_in, required_out = {}, {}
+    capture = PERIOD - UNCERTAINTY
+
+    def step():
+        changed = False
+        for unit, (inputs, outputs, through) in delays.items():
+            for bus in outputs:
+                ends = []
+                for load in loads_of.get((unit, bus), ()):
+                    if load[0] == TOP:
+                        ends.append(PERIOD - TOP_OUTPUT - WIRE)
+                    elif load in required_in:
+                        ends.append(required_in[load] - WIRE)
+                value = min(ends, default=PERIOD - TOP_OUTPUT - WIRE)
+                if required_out.get((unit, bus)) != value:
+                    required_out[(unit, bus)] = value
+                    changed = True
+            for bus, (to_flop, to_latch, _) in inputs.items():
+                ends = [capture]
+                if to_flop is not None:
+                    ends.append(capture - FLOP_SETUP - layout(to_flop))
+                if to_latch is not None:
+                    ends.append(capture - LATCH_SETUP - layout(to_latch))
+                for (source, target), delay in through.items():
+                    if source == bus and (unit, target) in required_out:
+                        ends.append(required_out[(unit, target)] - through_delay(delay))
+                value = min(ends)
+                if required_in.get((unit, bus)) != value:
+                    required_in[(unit, bus)] = value
+                    changed = True
+        return changed
+
+    settle(step)
+    return required_in, required_out
+
+
 def generate(conn, delays):
-    """Arrival budget of every unit port, in ps after the clock edge"""
+    """Arrival budget of every unit port, in ps after the clock edge
+
+    Each output starts at its estimate, then takes half of the slack left to
+    its latest receiving flop, so a connection's margin is shared between the
+    unit that drives it and the units behind it. The inputs then follow, and
+    any output that a path through its unit pushes out is raised again."""
     loads_of = conn
     drivers_of = collections.defaultdict(set)
     for driver, loads in loads_of.items():
         for load in loads:
             drivers_of[load].add(driver)
 
-    arrival_in = {}
-    arrival_out = {}
-    for _ in range(len(UNITS) + 2):
-        changed = False
-        for unit, (inputs, outputs, through) in delays.items():
-            for bus in inputs:
-                sources = drivers_of.get((unit, bus), set())
-                value = max([TOP_INPUT + WIRE] + [arrival_out.get(d, TOP_INPUT) + WIRE
-                                                   for d in sources if d[0] != TOP])
-                if arrival_in.get((unit, bus)) != value:
-                    arrival_in[(unit, bus)] = value
-                    changed = True
-            for bus, (from_reg, _) in outputs.items():
-                estimate = max([layout(from_reg)] + [arrival_in[(unit, source)] + layout(delay)
-                                                     + THROUGH_EXTRA.get(unit, 0)
-                                                     for (source, target), delay in through.items()
-                                                     if target == bus])
-                value = level(estimate)
-                if arrival_out.get((unit, bus)) != value:
-                    arrival_out[(unit, bus)] = value
-                    changed = True
-        if not changed:
-            break
-    else:
-        raise BudgetError("budgets did not settle, a combinational loop through units?")
+    _, earliest_out = estimate(delays, drivers_of)
+    _, required_out = required(delays, loads_of)
 
-    # An output with a path from the unit's inputs that drives block ports
-    # only takes the block's whole budget, because no unit waits on it
-    for unit, (inputs, outputs, through) in delays.items():
-        for bus, (_, from_in) in outputs.items():
-            loads = loads_of.get((unit, bus), set())
-            if from_in is not None and loads and all(load[0] == TOP for load in loads):
-                arrival_out[(unit, bus)] = max(arrival_out[(unit, bus)], PERIOD - TOP_OUTPUT - WIRE)
+    shared = {}
+    for port, early in earliest_out.items():
+        slack = required_out[port] - early
+        shared[port] = max(early, level_down(early + slack / 2)) if slack > 0 else early
+
+    # An output that drives block ports only takes the block's whole budget,
+    # because no unit waits on it
+    for port in shared:
+        loads = loads_of.get(port, set())
+        if loads and all(load[0] == TOP for load in loads):
+            shared[port] = max(shared[port], PERIOD - TOP_OUTPUT - WIRE)
+
+    arrival_in, arrival_out = estimate(delays, drivers_of, shared)
     return arrival_in, arrival_out
+
+
+def estimates(conn, delays):
+    drivers_of = collections.defaultdict(set)
+    for driver, loads in conn.items():
+        for load in loads:
+            drivers_of[load].add(driver)
+    return estimate(delays, drivers_of)
 
 
 def feasibility(delays, arrival_in, arrival_out, conn):
@@ -382,7 +460,8 @@ def main():
             delays = unit_delays(args.delays)
             arrival_in, arrival_out = generate(conn, delays)
             write_table(args.budgets, arrival_in, arrival_out)
-            for unit, bus, kind, late in feasibility(delays, arrival_in, arrival_out, conn):
+            early_in, early_out = estimates(conn, delays)
+            for unit, bus, kind, late in feasibility(delays, early_in, early_out, conn):
                 print(f"estimate short: {unit}.{bus} {kind} by {late:.0f} ps")
         table = read_table(args.budgets)
         checked, failures = check(conn, table)
