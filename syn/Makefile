@@ -223,14 +223,18 @@ drc-places-%:
 	  status=$$?; cat $(PNR_WORK)/$*/drc_places.rpt; exit $$status
 
 # Routed nets and cells from the database, then timing of the routed netlist
-# with its extracted parasitics and the flow's final SDC at each corner
+# with its extracted parasitics at each corner. The SDC is the flow's final
+# one with every port's maximum delay taken again from the current budget
+# table, so a layout made under an older table is judged by the current one.
 pnr-check-%:
 	BTP_ODB=$(call pnr_dir,$*)/6_final.odb \
 	  openroad -no_init -no_splash -exit btp_pnr_check.tcl > $(PNR_WORK)/$*/check.rpt 2>&1
+	python3 btp_budgets.py sdc --budgets $(BTP_BUDGETS) --unit $* \
+	  --sdc $(call pnr_dir,$*)/6_final.sdc --out $(PNR_WORK)/$*/signoff.sdc
 	for corner in slow fast; do \
 	  libs="$(SLOW_LIBS)"; [ $$corner = fast ] && libs="$(FAST_LIBS)"; \
 	  BTP_LIBS="$$libs" BTP_TOP=$(call pnr_top,$*) BTP_NETLIST=$(call pnr_dir,$*)/6_final.v \
-	    BTP_SPEF=$(call pnr_dir,$*)/6_final.spef BTP_SDC=$(call pnr_dir,$*)/6_final.sdc \
+	    BTP_SPEF=$(call pnr_dir,$*)/6_final.spef BTP_SDC=$(PNR_WORK)/$*/signoff.sdc \
 	    BTP_REPORT=$(PNR_WORK)/$*/timing_$$corner.rpt \
 	    sta -no_init -exit btp_timing.tcl > $(PNR_WORK)/$*/sta_$$corner.log 2>&1 || exit 1; \
 	done

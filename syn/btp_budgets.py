@@ -8,6 +8,7 @@ import collections
 import json
 import math
 import pathlib
+import re
 import sys
 
 # Layout units by RTL module
@@ -435,16 +436,56 @@ def check(conn, table):
     return checked, failures
 
 
+SDC_DELAY = re.compile(r"^set_(input|output)_delay (-?[0-9.]+) (.*) -(max|min) (.*)\[get_ports \{(.+)\}\]$")
+
+
+def signoff_sdc(source, unit, table, target):
+    """The flow's final SDC with every port's maximum delay taken again from the table"""
+    lines = []
+    ports = 0
+    for line in pathlib.Path(source).read_text().splitlines():
+        if line.startswith(("set_input_delay", "set_output_delay")):
+            match = SDC_DELAY.match(line)
+            if not match:
+                raise BudgetError(f"unparsed port delay in {source}: {line}")
+            kind, value, middle, bound, rest, port = match.groups()
+            if bound == "max":
+                bus = re.sub(r"\[[0-9]+\]$", "", port.replace("\\", ""))
+                direction = "in" if kind == "input" else "out"
+                arrival = table.get((unit, direction, bus))
+                if arrival is None:
+                    raise BudgetError(f"no port budget for {unit} {direction} {bus}")
+                value = f"{arrival if kind == 'input' else PERIOD - arrival:.4f}"
+                ports += 1
+            line = f"set_{kind}_delay {value} {middle} -{bound} {rest}[get_ports {{{port}}}]"
+        lines.append(line)
+    if ports == 0:
+        raise BudgetError(f"no port delays in {source}")
+    pathlib.Path(target).write_text("\n".join(lines) + "\n")
+    return ports
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=["generate", "check"])
-    parser.add_argument("--netlist", required=True, help="Yosys JSON of btp_top kept in hierarchy")
+    parser.add_argument("mode", choices=["generate", "check", "sdc"])
+    parser.add_argument("--netlist", help="Yosys JSON of btp_top kept in hierarchy")
     parser.add_argument("--budgets", required=True, help="budget table")
     parser.add_argument("--delays", help="folder of boundary delays per unit (generate)")
     parser.add_argument("--wrappers", nargs="*", default=[],
                         help="Yosys JSON of each layout wrapper, named btp_pnr_<unit>.json")
+    parser.add_argument("--unit", help="layout unit (sdc)")
+    parser.add_argument("--sdc", help="the flow's final SDC of the unit (sdc)")
+    parser.add_argument("--out", help="SDC written (sdc)")
     args = parser.parse_args()
     try:
+        if args.mode == "sdc":
+            if not (args.unit and args.sdc and args.out):
+                raise BudgetError("sdc needs --unit, --sdc and --out")
+            ports = signoff_sdc(args.sdc, args.unit, read_table(args.budgets), args.out)
+            print(f"BUDGET_PORTS {ports} port delays of {args.unit} from {pathlib.Path(args.budgets).name}")
+            return 0
+        if not args.netlist:
+            raise BudgetError(f"{args.mode} needs --netlist")
         wrappers = {}
         for path in args.wrappers:
             unit = pathlib.Path(path).stem.removeprefix("btp_pnr_")

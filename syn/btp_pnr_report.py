@@ -30,7 +30,7 @@ PORTS = r"(?:\{([^}]+)\}|([^\]\s]+))\]"
 
 
 def port_delay_gaps(check, sdc):
-    """Ports without both a minimum and a maximum delay in the final SDC"""
+    """Ports without both a minimum and a maximum delay in the sign-off SDC"""
     ports = re.findall(r"^port (INPUT|OUTPUT|INOUT) (\S+)$", check, re.M)
     if not ports:
         raise ReportError("no ports in check.rpt")
@@ -83,7 +83,7 @@ def unit_figures(work, build, unit):
     check = read(run / "check.rpt")
     route_log = read(run / "logs" / base / "5_2_route.log")
     timing = {corner: read(run / f"timing_{corner}.rpt") for corner in ("slow", "fast")}
-    sdc = read(run / "results" / base / "6_final.sdc")
+    sdc = read(run / "signoff.sdc")
 
     figures = {
         "cells": figure(check, r"^cells (\d+)$", "cell count"),
