@@ -19,10 +19,12 @@ foreach port [concat $inputs [all_outputs]] {
   dict lappend members $bus $port
 }
 
-# A latch D pin is required at the falling edge, other endpoints at the rising one
+# A latch D pin is required at the falling edge, other endpoints at the rising
+# one. Clock-gate enables are kept apart, because a gate takes its clock ahead
+# of the register tree behind it.
 set latches [all_registers -level_sensitive -data_pins]
-set flops [concat [all_registers -edge_triggered -data_pins] \
-             [get_pins -quiet -hierarchical -filter "name == ENA" *]]
+set flops [all_registers -edge_triggered -data_pins]
+set gates [get_pins -quiet -hierarchical -filter "name == ENA" *]
 
 proc worst {paths required} {
   if {[llength $paths] == 0} { return "-" }
@@ -38,8 +40,12 @@ dict for {bus direction} $buses {
     if {[llength $latches] > 0} {
       set to_latch [worst [find_timing_paths -path_delay max -from $ports -to $latches] [expr {$period / 2}]]
     }
+    set to_gate "-"
+    if {[llength $gates] > 0} {
+      set to_gate [worst [find_timing_paths -path_delay max -from $ports -to $gates] $period]
+    }
     set to_out [worst [find_timing_paths -path_delay max -from $ports -to [all_outputs]] $period]
-    puts $out "in $bus $to_flop $to_latch $to_out"
+    puts $out "in $bus $to_flop $to_latch $to_out $to_gate"
     if {$to_out != "-"} {
       dict for {target target_direction} $buses {
         if {$target_direction != "output"} {

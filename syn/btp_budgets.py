@@ -47,6 +47,11 @@ FIRST_LEVEL   = 300
 FLOP_SETUP    = 40
 LATCH_SETUP   = 100
 
+# A clock gate takes its clock at the root of its own tree, about 110 ps
+# ahead of the register that the port delays are taken from, and needs
+# about 66 ps of setup at the slow corner.
+GATE_SETUP    = 200
+
 # A path through a unit also passes the unit's input and output port
 # buffers, which the synthesized netlist does not have. The tile, the memory
 # windows and the APB slave missed their first budgets by 60.5, 14.4 and
@@ -203,7 +208,7 @@ def connections(netlist, wrappers):
 # Delays of the synthesized units
 # -----------------------------------------------------------------------------
 def unit_delays(folder):
-    """Per unit: inputs {bus: (to_flop, to_latch, to_out)}, outputs {bus: (from_reg, from_in)},
+    """Per unit: inputs {bus: (to_flop, to_latch, to_out, to_gate)}, outputs {bus: (from_reg, from_in)},
     through {(input bus, output bus): delay}"""
     delays = {}
     for unit in UNITS.values():
@@ -217,7 +222,7 @@ def unit_delays(folder):
                 through[(fields[1], fields[2])] = float(fields[3])
                 continue
             values = [None if v == "-" else float(v) for v in fields[2:]]
-            if fields[0] == "in" and len(values) == 3:
+            if fields[0] == "in" and len(values) == 4:
                 inputs[fields[1]] = values
             elif fields[0] == "out" and len(values) == 2:
                 outputs[fields[1]] = values
@@ -304,12 +309,14 @@ def required(delays, loads_of):
                 if required_out.get((unit, bus)) != value:
                     required_out[(unit, bus)] = value
                     changed = True
-            for bus, (to_flop, to_latch, _) in inputs.items():
+            for bus, (to_flop, to_latch, _, to_gate) in inputs.items():
                 ends = [capture]
                 if to_flop is not None:
                     ends.append(capture - FLOP_SETUP - layout(to_flop))
                 if to_latch is not None:
                     ends.append(capture - LATCH_SETUP - layout(to_latch))
+                if to_gate is not None:
+                    ends.append(capture - GATE_SETUP - layout(to_gate))
                 for (source, target), delay in through.items():
                     if source == bus and (unit, target) in required_out:
                         ends.append(required_out[(unit, target)] - through_delay(delay))
@@ -366,13 +373,14 @@ def estimates(conn, delays):
 def feasibility(delays, arrival_in, arrival_out, conn):
     """Estimated shortfalls of the budgets against the synthesized delays"""
     problems = []
+    capture = PERIOD - UNCERTAINTY
     for unit, (inputs, _, _) in delays.items():
-        for bus, (to_flop, to_latch, _) in inputs.items():
+        for bus, (to_flop, to_latch, _, to_gate) in inputs.items():
             start = arrival_in[(unit, bus)]
-            if to_flop is not None and start + layout(to_flop) + FLOP_SETUP > PERIOD - UNCERTAINTY:
-                problems.append((unit, bus, "to flop", start + layout(to_flop) + FLOP_SETUP - PERIOD + UNCERTAINTY))
-            if to_latch is not None and start + layout(to_latch) + LATCH_SETUP > PERIOD - UNCERTAINTY:
-                problems.append((unit, bus, "to latch", start + layout(to_latch) + LATCH_SETUP - PERIOD + UNCERTAINTY))
+            for kind, delay, setup in (("to flop", to_flop, FLOP_SETUP), ("to latch", to_latch, LATCH_SETUP),
+                                       ("to clock gate", to_gate, GATE_SETUP)):
+                if delay is not None and start + layout(delay) + setup > capture:
+                    problems.append((unit, bus, kind, start + layout(delay) + setup - capture))
     for driver, loads in conn.items():
         for load in loads:
             if load[0] == TOP and driver in arrival_out:
