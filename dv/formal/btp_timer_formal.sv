@@ -120,9 +120,11 @@ module btp_timer_formal
 
   // The first strobe locks at phase 0. A pending resync re-checks the next
   // strobe, also one in the cycle of a new resync, which then stays pending,
-  // and that strobe is phase 0 whatever the old phase was.
+  // and that strobe is phase 0 whatever the old phase was. The broadcast
+  // follows the registers in a cycle with rst_n low, while the status
+  // look-ahead reads as reset.
   always_comb begin
-    ref_locked       = rst_n && (ref_locked_q || strobe_q);
+    ref_locked       = ref_locked_q || strobe_q;
     ref_resync       = ref_locked && resync_q && !multiple_q;
     ref_recheck      = ref_locked_q && ref_pending_q && strobe_q;
     ref_phase        = ((!ref_locked_q && strobe_q) || ref_recheck) ? '0 : ref_phase_q;

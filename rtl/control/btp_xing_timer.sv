@@ -163,12 +163,15 @@ module btp_xing_timer
   logic               test_pulse_accept;
   logic               cmd_error;
 
-  assign locked_now = rst_n && (locked_q || strobe_q);
-  assign lock_now   = rst_n && !locked_q && strobe_q;
+  // rst_n is kept out of the broadcast terms, because it arrives late. In the
+  // first cycle with rst_n low they can still act on the input register, so a
+  // unit whose state outlives the core reset gates them with rst_n itself.
+  assign locked_now = locked_q || strobe_q;
+  assign lock_now   = !locked_q && strobe_q;
 
   // A strobe in the cycle of an accepted resync belongs to the old timing. It
   // still ends a resync pending from before, and the new one stays pending.
-  assign recheck    = rst_n && locked_q && resync_pending_q && strobe_q;
+  assign recheck    = locked_q && resync_pending_q && strobe_q;
   assign relock_now = recheck && (phase_q != '0);
 
   assign phase_now  = (lock_now || relock_now) ? '0 : phase_q;
@@ -300,11 +303,14 @@ module btp_xing_timer
   logic [COUNT_W-1:0] input_err_count_q;
   logic [COUNT_W-1:0] cmd_err_count_q;
   logic [COUNT_W-1:0] l1a_count_q;
+  logic               resync_pending_now;
+
+  assign resync_pending_now = resync_accept || (resync_pending_q && !recheck);
 
   // A flag set in the cycle of its W1C write stays set, so no error is lost
   always_comb begin
     locked_next          = locked_now;
-    resync_pending_next  = resync_accept || (resync_pending_q && !recheck);
+    resync_pending_next  = resync_pending_now;
     misaligned_next      = misalign_event || (misaligned_q && !clear_misaligned);
     input_error_next     = input_error || (input_error_q && !clear_input_error);
     cmd_error_next       = cmd_error || (cmd_error_q && !clear_cmd_error);
@@ -393,7 +399,7 @@ module btp_xing_timer
   logic [PHASE_W-1:0] phase_step;
 
   assign next_locked  = locked_now || adc_strobe;
-  assign port_recheck = locked_now && resync_pending_next && adc_strobe;
+  assign port_recheck = locked_now && resync_pending_now && adc_strobe;
 
   always_comb begin
     phase_step = phase_q;
@@ -412,6 +418,6 @@ module btp_xing_timer
   // untouched.
   assign l1a_accepted = l1a_accept;
   assign test_pulse_accepted = test_pulse_accept;
-  assign resync_accepted = rst_n && resync_q && !cmd_multiple;
+  assign resync_accepted = resync_q && !cmd_multiple;
 
 endmodule
