@@ -56,6 +56,8 @@ module btp_status_regs
   // ---------------------------------------------------------------------------
   // Bank swap request
   // ---------------------------------------------------------------------------
+  // The timer's swap boundary is not gated by rst_n, and the request lives in
+  // the presetn domain, so a boundary in a core reset cycle is ignored here.
   logic swap_pending_q;
 
   always_ff @(posedge clk) begin
@@ -63,7 +65,7 @@ module btp_status_regs
       swap_pending_q <= 1'b0;
     end else if (swap_request) begin
       swap_pending_q <= 1'b1;
-    end else if (swap_boundary) begin
+    end else if (swap_boundary && rst_n) begin
       swap_pending_q <= 1'b0;
     end
   end
