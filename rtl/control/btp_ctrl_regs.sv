@@ -181,7 +181,7 @@ module btp_ctrl_regs
   ) u_bank (
       .clk       (clk),
       .rst_n     (presetn),
-      .write_en  (bank_swap),
+      .write_en  (bank_swap && rst_n),
       .write_data(!bank),
       .scrub     (scrub),
       .value     (bank),
