@@ -281,8 +281,8 @@ module btp_ctrl_apb
       OFFSET_STATUS: begin
         global_rdata[STATUS_LOCKED]         = locked_next;
         global_rdata[STATUS_RESYNC_PENDING] = resync_pending_next;
-        global_rdata[STATUS_BANK]           = bank ^ bank_swap;
-        global_rdata[STATUS_SWAP_PENDING]   = swap_pending && !bank_swap;
+        global_rdata[STATUS_BANK]           = bank ^ (bank_swap && rst_n);
+        global_rdata[STATUS_SWAP_PENDING]   = swap_pending && !(bank_swap && rst_n);
         global_rdata[STATUS_MISALIGNED]     = misaligned_next;
         global_rdata[STATUS_INPUT_ERROR]    = input_error_next;
         global_rdata[STATUS_CMD_ERROR]      = cmd_error_next;
