@@ -147,25 +147,33 @@ only. A unit with interface ports gets a wrapper with flat ports in `syn/pnr/`.
 Many unit ports are driven or read through logic, and some signals pass
 through two or three units in one cycle, so every unit port has an arrival
 budget in `syn/btp_budgets.tsv`, in ps after the clock edge. An input takes
-its budget as its input delay, and an output must reach its port by its
-budget, so each layout meets its own share. `make -C syn budget-check`, which
-`make pnr` runs first, reads the connectivity of the whole block from the RTL
-and fails unless every connection between two units, or between a unit and a
-block port, leaves 150 ps for the wire between them, and unless every port
-that a unit uses is a port of its layout wrapper. The block ports get 450 ps
-outside the block on each side. Every unit output changes no earlier than
-25 ps after the edge, which every unit input assumes for hold. Port delays
-are taken from the clock at the first ungated register of the unit by name,
-or at its first register by name when every register is gated, because the
-flops across the ports sit on the same clock tree. `make -C syn budgets` draws the table again
-from every unit synthesized alone (`btp_boundary.tcl` gives its port delays).
-It sets each output to the delay of its unit's synthesized netlist, grown by
-10 % and 30 ps for layout and rounded up to 100 ps (60 ps more on the paths
-through the tile, the memory windows and the APB slave, below), each output
-with a path from its unit's inputs that drives block ports only to the block's
-budget, and each input to the latest output that drives it plus the wire, and
-it prints the inputs whose estimated paths then overrun the cycle. The chip assembling the units must
-keep every connection between two units within the 150 ps of wire.
+its budget as its input delay, and an output must reach its port by it, so
+each layout meets its own share. `make -C syn budget-check`, which `make pnr`
+runs first, reads the connectivity of the whole block from the RTL and fails
+unless every connection between two units, or between a unit and a block
+port, leaves 150 ps for the wire between them, and unless every port that a
+unit uses is a port of its layout wrapper. The block ports get 450 ps outside
+the block on each side. Every unit output changes no earlier than 25 ps after
+the edge, which every unit input assumes for hold. Port delays are taken from
+the clock at the first ungated register of the unit by name, or at its first
+register by name when every register is gated, because the flops across the
+ports sit on the same clock tree. The chip assembling the units must keep
+every connection between two units within the 150 ps of wire.
+
+`make -C syn budgets` draws the table again from every unit synthesized
+alone (`btp_boundary.tcl` gives the delays at its ports). It first estimates
+the arrival of every output from its unit's synthesized delays, grown by 10 %
+and 30 ps for layout, with 60 ps more for the port buffers on a path through
+a unit, and rounded up to 100 ps. It then works back from every receiving
+flop, latch and clock gate (40, 100 and 200 ps of setup, the last for a
+gate's early clock) to the latest arrival that each output may have, and
+gives each output its estimate plus half of the slack between the two,
+rounded down to 100 ps, so the margin of a connection is shared by the units
+at its two ends. An output that drives block ports only takes the block's
+budget. The inputs whose estimated paths overrun the cycle are printed. The
+routed check of `make pnr` times each unit against the current table, with
+the flow's final SDC rewritten from it, so a layout made under an older table
+is judged by the current one.
 
 `make pnr` runs the units of `PNR_UNITS` one after the other (`make -j` runs several, each flow serial).
 The default list covers the whole large build, except that the FIR feed is
