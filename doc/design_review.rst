@@ -926,3 +926,44 @@ table.
      - Not fixed. Each chain needs a register at one of its boundaries, which
        moves the cycle of a rule of the specification.
      - ``make -C syn budgets`` (estimate only)
+
+The three small soak seeds that failed after the fixes above (8,000
+crossings) were traced to the model, as given in the following table.
+
+.. list-table:: Review of the remaining small soak seeds
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 75
+     - An ``OVERFLOW_COUNT`` read whose access cycle is the first cycle of
+       ``rst_n`` low returns the count held before the reset (3 and 14),
+       where the model expected 0. The specification (section STATUS
+       fields) clears the counters from the cycle after ``rst_n`` is low,
+       and a read returns the value held in its access cycle (section
+       Registers), so the design is right. The model cleared its overflow
+       count before it checked the read of that cycle.
+     - Minor
+     - The model takes a read that completes in the first cycle of
+       ``rst_n`` low against the count from before the reset, as it
+       already did for the other counters.
+     - ``reset_count_read`` in both builds, ``soak`` small seeds 160 and
+       193
+   * - 76
+     - After two resyncs, a header slot sent before the second one was
+       matched to an accept that the first resync had dropped (crossing
+       156 in place of 160, frame at cycle 55,448). A resync drops every
+       event whose header slot is not in a frame with ``frame_start`` at or
+       before three cycles after it (section Event stream), and the design
+       did so. The model stamped the accepts that it had left undecided
+       with the second resync again, and then took their header slots as
+       still due.
+     - Minor
+     - An accept keeps the cycle of the first resync that met it.
+     - ``soak`` small seed 168. No directed test reaches it, because the
+       accept must still be undecided in the model at the second resync
+

@@ -309,6 +309,14 @@ test, so the latency, frame layout and CRC rows hold for the whole suite.
      - ``overflow_clear``
      -
      - 58
+   * - Overflow: ``OVERFLOW_COUNT`` read after three dropped accepts, with
+       ``rst_n`` falling in the setup cycle of the read, in its access cycle
+       and in the cycle after it, for five cycles, and for one cycle in the
+       access cycle. Only the read whose setup cycle has ``rst_n`` low must
+       return 0, and the others must return the three drops
+     - ``reset_count_read``
+     -
+     - 75
    * - Event stream and raw slots
      - ``raw_basic``, ``raw_lanes``, ``raw_load``
      - ``cov_mode_change_in_flight``

@@ -512,6 +512,9 @@ package btp_raw_model_pkg;
     longint unsigned              overflow_low;
     longint unsigned              overflow_high;
     longint unsigned              overflow_at             [         $];
+    longint unsigned              held_count_cycle;
+    longint unsigned              held_count_low;
+    longint unsigned              held_count_high;
 
     // APB observation
     bit                           apb_open;
@@ -547,6 +550,7 @@ package btp_raw_model_pkg;
       st_spy_frozen = new(0);
       overflow_clear_cycle = 0;
       count_clear_cycle = 0;
+      held_count_cycle = 0;
       st_event_num = new(0);
       st_raw_pos = new(0);
       st_spy_pos = new(0);
@@ -649,6 +653,13 @@ package btp_raw_model_pkg;
       core_low_at[cycle] = !in.rst_n;
       if (core_low_at.size() > 64) core_low_at.delete(cycle - 64);
       if (!in.rst_n) begin
+        // The counter clears from the cycle after rst_n is low, so a read
+        // completing in the first low cycle returns the count from before
+        if (!core_low(cycle - 1) && in.apb_done && !in.apb_write &&
+            in.apb_addr == A_OVERFLOW_COUNT) begin
+          overflow_range(cycle, held_count_low, held_count_high);
+          held_count_cycle = cycle;
+        end
         core_reset(cycle);
         hread_exact = 0;
         observe_apb(cycle, in);
@@ -1356,8 +1367,10 @@ package btp_raw_model_pkg;
       while (resync_at.size() > 16) void'(resync_at.pop_front());
       next_event_num = 0;
       st_event_num.set(cycle + STATUS_SHOW, 0);
+      // An event that an earlier resync met keeps that resync's cycle, because
+      // its header slot was either sent by then or dropped with it.
       for (int i = stream_index; i < events.size(); i++) begin
-        if (events[i].header_seen) continue;
+        if (events[i].header_seen || events[i].resynced) continue;
         if (!(events[i].state inside {EV_PENDING, EV_KEEP, EV_MAYBE})) continue;
         events[i].resynced = 1;
         events[i].resync_cycle = cycle;
@@ -1929,15 +1942,10 @@ package btp_raw_model_pkg;
         end
         A_OVERFLOW_COUNT: begin
           check_range = 1;
-          decide_drops(cycle);
-          settle_overflow(cycle);
-          low  = overflow_low - overflow_at.size();
-          high = overflow_high;
-          foreach (events[i]) begin
-            if (events[i].state == EV_PENDING && events[i].accept_cycle <= cycle &&
-                (events[i].clear_epoch == clear_epoch || counts_late(events[i])))
-              high++;
-          end
+          if (held_count_cycle == cycle && cycle != 0) begin
+            low  = held_count_low;
+            high = held_count_high;
+          end else overflow_range(cycle, low, high);
           if (in.apb_write) begin
             overflow_at = overflow_at.find(a) with (a + OVERFLOW_COUNTED >= cycle);
             overflow_low  = overflow_at.size();
@@ -2054,6 +2062,20 @@ package btp_raw_model_pkg;
         $display("RAW TRACE: seq %0d crossing %0d t0 %0d pos %0d spy %s: %h%s", s, x.number, x.t0,
                  (s >= seq_base) ? spy_pos(s) : -1, x.spy_state.name(), value,
                  (value == seen) ? " MATCH" : "");
+      end
+    endfunction
+
+    // Counts of OVERFLOW_COUNT that a read completing in `cycle` may return
+    local function void overflow_range(longint unsigned cycle, output longint unsigned low,
+                                       output longint unsigned high);
+      decide_drops(cycle);
+      settle_overflow(cycle);
+      low  = overflow_low - overflow_at.size();
+      high = overflow_high;
+      foreach (events[i]) begin
+        if (events[i].state == EV_PENDING && events[i].accept_cycle <= cycle &&
+            (events[i].clear_epoch == clear_epoch || counts_late(events[i])))
+          high++;
       end
     endfunction
 

@@ -253,6 +253,7 @@ endtask
 `include "btp_test_overflow_clear.svh"
 `include "btp_test_relock_copy.svh"
 `include "btp_test_reset_window_edge.svh"
+`include "btp_test_reset_count_read.svh"
 
 string test_names[$] = '{
     "smoke",
@@ -316,7 +317,8 @@ string test_names[$] = '{
     "swap_pair",
     "overflow_clear",
     "relock_copy",
-    "reset_window_edge"
+    "reset_window_edge",
+    "reset_count_read"
 };
 
 // Each test runs in a fork of its own, which Verilator compiles into a C++
@@ -386,6 +388,7 @@ task automatic run_test(string name);
     "overflow_clear": fork test_overflow_clear(); join
     "relock_copy": fork test_relock_copy(); join
     "reset_window_edge": fork test_reset_window_edge(); join
+    "reset_count_read": fork test_reset_count_read(); join
     default:       $fatal(1, "unknown test %s", name);
   endcase
 endtask
