@@ -304,7 +304,7 @@ machine stopped for lack of memory is not counted as an attempt.
 
 | Issue | Reason |
 |---|---|
-| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures were frozen flags read while `rst_n` is low (small seed 149, large seed 33) and a bank swap at a re-lock (small seed 175), both model faults that are now fixed (design review rows 64 and 65), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. The small run then failed seeds 160, 193 and 168. Seeds 160 and 193 read `OVERFLOW_COUNT` in the first cycle of `rst_n` low, and seed 168 sent a header slot after two resyncs. Both were model faults, now fixed (design review rows 75 and 76). On the current tree the small run passes 200 of 200 seeds, and `make soak SOAK_SEEDS="$(seq 1 100)" SOAK_BUILDS=large SOAK_XINGS=3000` passes 100 of 100. Large seed 14 is among them, although the model fault of row 67 was not traced, and large seeds 101 to 200 were not run again. Design review, sections Review of the layout and the wide soak runs and Review of the remaining small soak seeds, gives the classes. The crossing counts were chosen so that both runs end in about 40 minutes on a shared machine. |
+| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures were frozen flags read while `rst_n` is low (small seed 149, large seed 33) and a bank swap at a re-lock (small seed 175), both model faults that are now fixed (design review rows 64 and 65), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. The small run then failed seeds 160, 193 and 168. Seeds 160 and 193 read `OVERFLOW_COUNT` in the first cycle of `rst_n` low, and seed 168 sent a header slot after two resyncs. Both were model faults, now fixed (design review rows 75 and 76). On the tree before the crossing timer's broadcast outputs lost their `rst_n` term, the small run passes 200 of 200 seeds, and `make soak SOAK_SEEDS="$(seq 1 100)" SOAK_BUILDS=large SOAK_XINGS=3000` passes 100 of 100. Large seed 14 is among them, although the model fault of row 67 was not traced, and large seeds 101 to 200 were not run again. Design review, sections Review of the layout and the wide soak runs and Review of the remaining small soak seeds, gives the classes. Those two runs took about 6 minutes each with four and three jobs. |
 | Soak test error after an early re-lock | In large soak seeds 170 and 188 (3,000 crossings) the soak test stops with "access queued too late" after a re-lock by an early strobe, while it settles an unfreeze. The design and the model are not involved, and the call that raises it was not traced. |
 | Cover point of an unfreeze at a re-lock with a dropped accept missed | `cov_unfreeze_at_relock_accept_dropped` is hit by no test in either build, so that corner of the raw unfreeze is not reached. An unfreeze at a re-locking phase 0 without the drop is reached. The miss is listed for `make coverage`. |
 | Soak checks left open | The soak test sends every case for which the specification now gives a rule (section Freeze), with a cover point for each. A raw trigger sent while an unfreeze waits is settled in the model only when the soak test reads back the crossing with which recording restarted, so a directed test that sends one without that read-back leaves it unchecked without a report. Restart crossings that two crossing starts close together after a re-lock make ambiguous are left unchecked. An accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write occurs 0 to 5 times a seed, and no directed test aims at the exact cycle boundary of the rule that an unfreeze acts only when `STATUS.RAW_FROZEN` is set. The soak keeps the plusargs `+soak_no_resume_accepts` and `+soak_no_unlocked_triggers`, which leave out the two cases that the design got wrong before the fixes of the design review (rows 53 and 54). |
