@@ -279,6 +279,49 @@ beat, now in the RTL, the same run had 304 negative endpoints and a worst hold
 slack of -76.9 ps, with 106 delay buffers. No history, readout or peak layout
 was run past clock-tree synthesis in this work.
 
+The options of the installed OpenROAD that act on this balancing were then
+tried on the small build's history of the current RTL, each from the same
+placement through the flow's clock-tree step, and timed on the snapshot before
+timing repair. The stock arguments put 187 clock gates into the macro tree and
+274 flops into the register tree, and balancing inserted 90 delay buffers, ten
+of them in front of every ungated flop. The tool accepts `-delay_buffer_derate 0`
+but still inserts all 90, and it reports `-balance_levels` as obsolete and
+ignores it. `-no_insertion_delay` builds the gates and the ungated flops as one
+tree and turns the balancing off, so no delay buffer is inserted, but every
+flop and latch behind a gate then lags the ungated flops by its gate and the
+tree under it. Leaving the gated nets of up to 16 sinks unbuffered
+(`set_cts_config -skip_nets` in a hook before the step) removes 1,176 of the
+1,475 clock buffers and lowers the target of the balancing only a little. The
+figures of each setting at the fast corner are given in the following table,
+with latencies in ps from the clock port.
+
+| Setting | Delay buffers | Ungated flops | Gated flops | Macro pin latches | Macro clock pins | Negative hold endpoints, worst |
+|---|---|---|---|---|---|---|
+| stock arguments | 90 | 570 to 675 | 574 to 717 | 613 to 708 | 594 to 696 | 784, -110.3 ps |
+| `-delay_buffer_derate 0` or `-balance_levels` | 90 | unchanged | unchanged | unchanged | unchanged | 784, -110.3 ps |
+| gated nets of up to 16 sinks unbuffered | 117 | 556 to 660 | 585 to 701 | 582 to 699 | 607 to 693 | 689, -89.0 ps |
+| gated nets of up to 60 sinks unbuffered, macro clustering of 20 sinks within 50 um | 238 | 727 to 832 | 554 to 848 | 596 to 813 | 755 to 882 | 746, -233.3 ps |
+| `-no_insertion_delay` | 0 | 488 to 610 | 500 to 755 | 533 to 771 | 496 to 690 | 938, -194.2 ps |
+| `-no_insertion_delay`, gated nets of up to 16 sinks unbuffered | 0 | 488 to 610 | 491 to 755 | 533 to 771 | 495 to 690 | 877, -194.2 ps |
+| the same, with 40 um between buffers | 0 | 480 to 619 | 478 to 745 | 508 to 827 | 483 to 698 | 790, -185.8 ps |
+| the same, with sink clusters of 10 within 20 um instead | 0 | 492 to 653 | 499 to 724 | 546 to 711 | 484 to 707 | 1,466, -174.7 ps |
+| `-no_insertion_delay`, gated nets of up to 60 sinks unbuffered | 0 | 488 to 610 | 491 to 816 | 578 to 898 | 495 to 690 | 1,118, -328.7 ps |
+
+With timing repair, the stock arguments needed 1,673 hold buffers and met hold
+at both corners, while the setting with the small gated nets unbuffered needed
+1,200 and left 47 endpoints below zero (-33.3 ps at the fast corner, -135.9 ps
+at the slow one). No setting therefore replaced the stock arguments in
+`syn/config.mk`. The large build's history with the stock arguments, at the
+same step, put 199 gates into a macro tree of seven levels (665 um of average
+sink wire) and 280 flops into the register tree, and balancing inserted 122
+delay buffers, 18 of them in front of every ungated flop. Its ungated flops
+arrive at 553 to 658 ps at the fast corner, the gated flops at 649 to 740 ps,
+the macro pin latches at 654 to 777 ps and the macro clock pins at 640 to
+757 ps, and 892 endpoints had negative hold slack before repair (worst
+-113.5 ps, 639 of them from the ports into gated flops). Readout and peak were
+not run. The ungated flops alone spread over more than 100 ps in every
+run, so the skew starts in the tree above them and not only in the balancing.
+
 The other units of `PNR_UNITS` did not complete a layout, and none of them was
 run with the port budgets or the complete layout wrappers. Their sizes and best
 figures are given in the following table. Generic cells are the count of
@@ -304,7 +347,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. With the port budgets, eight units meet every criterion (section Layout): the FIR engine, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the framer and the APB slave. The FIR feed misses its budget by 206.8 ps, the ingress front by 42.2 ps and the ingress lane by 1.0 ps at the slow corner, the front and the lane on paths through the unit like those that the tile, the memory windows and the APB slave first missed. History, readout and peak did not complete a layout and were not run with the port budgets or the complete wrappers, and their clock tree is the open fault (next row). `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
-| Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). Keeping the gated trees out of the latency balancing, or building them with the register tree, was not tried, and history, readout and peak have no layout on the current RTL. |
+| Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run. History, readout and peak have no layout on the current RTL. |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
 | Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. The registered tile read select, the APB slave's reset response and the raw copy hold of the current RTL, and the narrowed reset exception and failing verdicts of the timing scripts, were not run through `make synth` of either build. |
 | Port budgets of chains through several units | `make -C syn budgets` estimates from the synthesized units that three chains overrun the cycle once every unit and wire takes its share: the timer's resync through the readout's ready count and the framer's take count back into the readout (788 ps short into a readout flop), the readout's copy read request into the history (304 ps short) and the raw beat enable from the ingress into the history (226 ps short). Readout and history have no layout, so these are estimates. Each chain needs a register at one of its boundaries, which moves the cycle of a rule of the interface specification, and none was added. |
