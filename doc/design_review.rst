@@ -967,3 +967,50 @@ crossings) were traced to the model, as given in the following table.
      - ``soak`` small seed 168. No directed test reaches it, because the
        accept must still be undecided in the model at the second resync
 
+
+The port budgets were then drawn again, and the review of that work found the
+faults of the following table.
+
+.. list-table:: Review of the port budgets
+   :header-rows: 1
+   :widths: 4 40 10 28 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 77
+     - Every broadcast output of the crossing timer (lock, phase, slot,
+       re-lock, swap boundary, accepts, resync and frame start) passed
+       through ``rst_n``, a block input that arrives 450 ps after the edge,
+       so the timer's phase had a budget of 900 ps where its registers need
+       about 400 ps, and each chain of row 74 started that much later.
+     - Major
+     - ``rst_n`` left the broadcast terms. The units whose state outlives
+       a core reset (the bank register, the swap request and the
+       ``STATUS`` read of both) gate the swap with ``rst_n`` themselves,
+       and every other consumer is reset in the same cycle. The chains of
+       row 74 moved 300 to 500 ps earlier and remain short (known issues).
+     - ``make test`` and ``make formal`` unchanged, ``make -C syn
+       budgets``, the timer's layout
+   * - 78
+     - The budget table gave each output its own estimate and each
+       receiver the rest of the cycle, so the FIR feed missed its budget by
+       206.8 ps on ``job_coef`` while the engine that takes it met its own
+       with 126.2 ps to spare.
+     - Minor
+     - Each output takes its estimate plus half of the slack to its latest
+       receiving flop, and every path through a unit carries 60 ps for its
+       port buffers. The routed check times every unit against the current
+       table.
+     - ``make -C syn budgets``, ``make pnr``
+   * - 79
+     - A clock-gate enable was budgeted as a flop input, but a gate takes
+       its clock at the root of its own tree, about 110 ps ahead of the
+       reference register, and needs 66 ps of setup. The ingress lane's
+       slice gate missed by 32.8 ps from ``port_enable``.
+     - Minor
+     - Clock-gate enables are a class of their own in the boundary delays,
+       with 200 ps of setup in the budgets.
+     - ``make -C syn budgets``, the ingress lane's layout
