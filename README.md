@@ -92,20 +92,19 @@ call and every such wait became a trigger of its own, which took Verilator
 most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME, on eight
-cores shared with four layouts, are given in the following table. The run was
-made on the current RTL, testbench and scripts of `make ci`, before the last
-commits to the documents and to the port-budget table of the layout, which
-`make ci` does not read. No two-core run was made.
+cores shared with up to six layouts, are given in the following table. The
+run was made on the current RTL, testbench and scripts of `make ci`, before
+the last commits to the documents. No two-core run was made.
 
 | Step | 8 cores | Result |
 |---|---|---|
-| `lint` | 20 s | passed |
-| `elab` | 21 s | passed |
-| `test` (coverage builds) | 284 s | 132 of 132 runs passed |
+| `lint` | 28 s | passed |
+| `elab` | 36 s | passed |
+| `test` (coverage builds) | 499 s | 134 of 134 runs passed |
 | `coverage` | 2 s | passed. Lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.2 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
-| `formal` | 63 s | passed, 17 of 17 tasks |
-| `mutants` | 341 s | passed. 27 killed, 2 proved equivalent, 1 waived |
-| Total | 731 s (12.2 min) | |
+| `formal` | 86 s | passed, 17 of 17 tasks |
+| `mutants` | 404 s | passed. 27 killed, 2 proved equivalent, 1 waived |
+| Total | 1,055 s (17.6 min) | |
 
 ## Measured results
 
@@ -120,7 +119,7 @@ The figures below were measured with the make target named in each row.
 | Accepts dropped, mean spacing 60 crossings, 8 samples, all energies still checked | below 1 in 1,000 | 0 of 20,000 (large build, before playback was added), 0 of 600 in the CI run of each build | `make test-raw-load`, `make test` (`raw_load`) |
 | RTL line and branch coverage, both builds | 90 % each | lines 98.0 % (large) and 98.0 % (small), branches 99.3 % (large) and 99.2 % (small), no exclusions, in the CI run above | `make coverage` |
 | Cover points of the test plan | every point hit | 110 of 110 (large), 105 of 105 (small), in the CI run above | `make coverage` |
-| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 63 s with 2 jobs | `make formal` |
+| Formal proofs at the small build's sizes | every property proved | 17 of 17 tasks pass: 16 unbounded proofs, 11 by abc pdr and 5 by k-induction (k = 12, 12, 16, 24 and 36), and one cover reached at step 87. The APB limits after a transfer cut by `presetn` are proved in the form that the specification gives for that case (see known issues). The eight-core CI run above took 86 s with 2 jobs | `make formal` |
 | One-line RTL faults of `dv/mutants.tsv` | killed, proved equivalent or at most two waived | 27 of 30 killed, 2 proved equivalent with eqy (rows 13 and 24, both builds), 1 waived as equivalent (row 28), none listed, in the CI run above. Mutant 23 is killed by `raw_ready` in the small build, and the eqy proofs start every flop from zero (test plan, section Mutants, and known issues). No row has left the table, and rows 7, 10 and 26 were rewritten with their statements, each with the same fault | `make mutants` |
 | Setup slack before placement, data pins, large build, 440 MHz | not negative | On the RTL before the macro pin latches, the peak read-ahead and the history-read and resync fixes: +229.5 ps at the slow corner, on the APB read path from `paddr` through the tile words into `prdata_q`. The clock-gate enables of the spy data fields have +1824.9 ps (arrival 374.7 ps) | `make synth` |
 | Hold slack before placement, data pins, large build | not negative | +12.6 ps at the slow corner, -22.3 ps at the fast corner, on the RTL before the macro pin latches (see known issues). The large build was not synthesized again after them | `make synth` |
@@ -187,43 +186,50 @@ synthesis places no buffer after the gate, and the gates of macros use the x4
 cell. Every macro input passes a lockup latch on a logic clock gate of its
 own, so the macro pins hold until the falling edge after the macro edge
 wherever the macro gate is placed. In peak, history and readout, timing is
-repaired again after global route. The units laid out with the port budgets
-of the current tree are given in the following table, with slack in ps at the
-slow (WC) and fast (BC) corners from `make pnr` (`btp_pnr_report.py`).
+repaired again after global route. Every unit with a routed layout of the
+current RTL is given in the following table, timed by `make pnr`
+(`btp_pnr_report.py`) against the current budget table, with slack in ps at
+the slow (WC) and fast (BC) corners. The FIR engine, the tile, the memory
+windows and the framer were laid out under the previous table, whose
+generator left the margin of each connection with its receiver, and the FIR
+feed under a draft of the current table drawn before the crossing timer
+changed. The other units were laid out under the current table.
 
 | Unit laid out | Build | Cells | Unrouted nets | DRC | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|
-| `btp_fir_engine`, one of the twelve engines | large | 8,926 | 0 | 0 | +126.2 / +207.7 | +42.7 / +17.4 | passes |
-| `btp_xing_timer`, the crossing timer of control | large | 1,524 | 0 | 0 | +2.2 / +73.0 | +33.5 / +20.1 | passes |
-| `btp_ctrl_regs`, the global registers | large | 4,643 | 0 | 0 | +8.9 / +116.1 | +35.5 / +20.4 | passes |
-| `btp_status_regs` | large | 266 | 0 | 0 | +6.8 / +74.6 | +32.8 / +21.6 | passes |
-| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,209 | 0 | 0 | +14.2 / +160.7 | +74.1 / +29.5 | passes |
-| `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,622 | 0 | 0 | +25.2 / +160.9 | +49.6 / +24.7 | passes |
-| `btp_framer`, at 30 % utilization with the wide AND-OR cells kept out | large | 18,062 | 0 | 0 | +16.3 / +74.4 | +35.0 / +14.7 | passes |
-| `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 15,332 | 0 | 0 | -206.8 / +147.4 | +35.5 / +16.8 | fails setup at WC |
-| `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die | large | 4,302 | 0 | 0 | +40.6 / +123.3 | +16.7 / +0.6 | passes |
-| `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,135 | 0 | 0 | -1.0 / +37.3 | +42.5 / +16.5 | fails setup at WC |
-| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress, with its 12 macros | large | 3,071 | 0 | 0 | -42.2 / +24.1 past the latches | +24.2 / +12.3 | fails setup at WC |
+| `btp_fir_engine`, one of the twelve engines | large | 8,926 | 0 | 0 | +347.3 / +434.3 | +42.7 / +17.4 | passes |
+| `btp_xing_timer`, the crossing timer of control | large | 1,564 | 0 | 0 | +18.1 / +130.6 | +32.1 / +19.7 | passes |
+| `btp_ctrl_regs`, the global registers | large | 4,611 | 0 | 0 | +56.8 / +190.5 | +65.5 / +27.9 | passes |
+| `btp_status_regs` | large | 259 | 0 | 0 | +22.4 / +80.4 | +39.2 / +23.7 | passes |
+| `btp_ctrl_tile`, one of the 64 channel configuration tiles | large | 4,209 | 0 | 0 | +64.2 / +206.6 | +74.1 / +29.5 | passes |
+| `btp_ctrl_windows`, the memory windows with their four memory ports | large | 1,622 | 0 | 0 | +65.1 / +148.4 | +49.6 / +24.7 | passes |
+| `btp_framer`, at 30 % utilization with the wide AND-OR cells kept out | large | 18,062 | 0 | 0 | +19.4 / +131.1 | +35.0 / +14.7 | passes |
+| `btp_ctrl_apb`, the APB slave with the OR of the 64 tile read words, on a fixed 80 um die | large | 4,352 | 0 | 0 | +56.8 / +123.0 | +13.0 / +13.2 | passes |
+| `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 14,867 | 0 | 0 | -34.5 / +310.7 | +34.2 / +17.1 | fails setup at WC |
+| `btp_ingress_lane`, one of the eight channel positions of the ingress | large | 7,131 | 0 | 0 | -120.7 / -10.0 | +53.2 / +13.6 | fails setup at both corners |
+| `btp_ingress_front`, the port side, playback, test memory, beat decode and control pipeline of the ingress, with its 12 macros | large | 3,110 | 0 | 0 | -22.3 / 0.0 past the latches | -1.0 / -1.3 | fails setup at WC and hold at both corners |
 
-The ingress lane misses by 1.0 ps on the path from `output_enable` through it
-to `sat`, a path through the unit as in the tile and the memory windows below.
-The ingress front misses by 42.2 ps on such a path, from `mask_next` to
-`port_enable`.
-The FIR feed misses its budget on the path from the timer's phase through the
-coefficient select to `job_coef` (arrival 2,061 ps against 1,855 ps). The
-engine that takes `job_coef` has it as an input at 1,750 ps and reaches its
-flops through little logic (41 ps before placement), so the budget table
-leaves the margin of that connection with the engine rather than sharing it. The tile and the memory
-windows missed their first budgets by 60.5 and 14.4 ps on paths through them
-(and the tile by 113.6 ps before its port delays were taken from a register),
-because the estimate leaves out the port buffers of a path through a unit, so
-the paths through those two units carry 60 ps more.
-The APB slave missed by 27.9 ps from `window_refused` to `prdata` before its
-outputs that drive only block ports took the block's budget, and then by
-5.1 ps from `presetn` to `coef_write`, after which its paths carry the same
-60 ps. The APB slave, the tile, the global and status registers and the
-timer were laid out again with that table, whose rows for the other units did
-not change.
+The FIR feed misses by 34.5 ps on the path from the coefficient bank
+(`timing_bank`, budget 850 ps) through the coefficient select to `job_coef`
+(budget 1,600 ps). The bank drives the select of every coefficient, and the
+layout took 765 ps on that path where the estimate gave 600 ps. The engine
+behind it has 347.3 ps to spare. A first layout under the previous table
+missed by 206.8 ps on the same select. The miss is left for the RTL, where
+the bank could select after the channel select or come from a register of
+the feed.
+The ingress front misses by 22.3 ps of setup from a test-memory lockup latch
+into its macro, after the latch has borrowed for a path from `mask_next`
+(budget 1,650 ps) through the port-side gating, and by 1.0 and 1.3 ps of hold
+from the same latches into the macro. Its first layout under port budgets,
+timed against the current table, missed by 27.4 ps of setup on the path from
+`mask_next` to a latch gate of the test memory and met hold (+24.2 / +12.3
+ps).
+The ingress lane misses by 120.7 ps on the path from `port_enable` into the
+enable of its slice clock gate, the end of a chain from the `adc_strobe` port
+through the timer's look-ahead phase and the ingress front that
+`make -C syn budgets` estimates 226 ps short (known issues). Its first layout
+under port budgets missed by 1.0 ps under the previous table and by 132.8 ps
+against the current one, where the gate's early clock is counted.
 
 The FIR feed takes both coefficient banks of every channel, which gives it
 12,738 pins and over 40,000 cells in the large build. Two attempts on a die
@@ -330,8 +336,8 @@ the macro pin latches at 654 to 777 ps and the macro clock pins at 640 to
 not run. The ungated flops alone spread over more than 100 ps in every
 run, so the skew starts in the tree above them and not only in the balancing.
 
-The other units of `PNR_UNITS` did not complete a layout, and none of them was
-run with the port budgets or the complete layout wrappers. Their sizes and best
+The other units of `PNR_UNITS` have no routed layout, and only peak was run
+with the port budgets and its complete layout wrapper. Their sizes and best
 figures are given in the following table. Generic cells are the count of
 `make -C syn pnr-size` on the RTL before this work's changes, with clock gates
 and macros counted as one cell each. The other cell counts come from the flow. A run that the
@@ -341,25 +347,24 @@ machine stopped for lack of memory is not counted as an attempt.
 |---|---|---|---|
 | history | large | 24,140, 17 macros (16,594 generic) | Six attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), the second was stopped at the start of detailed routing, and the third failed detailed placement at 40 % utilization. The fourth, at 30 % with 5 um halos, estimated -66.6 ps of setup and -133.8 ps of hold slack after global route. The fifth, with x4 macro clock gates and timing repair after global route, closed setup (+11.4 ps estimated) but the hold repair after global route stopped improving at -62.6 ps into a raw-history `wd_in`, while it kept adding buffers. The sixth repaired hold with a 150 ps margin from clock-tree synthesis on and stalled at the same kind of endpoint with 7,854 buffers; the readout unit showed that this margin runs into the resizer's limit on buffer count. The history RTL then changed (crossings cut by a re-lock, early raw unfreeze). A seventh attempt, the first with the macro pin latches and padded cells, ran in this work on the RTL before the history-read and re-lock fixes. Clock-tree synthesis put chains of delay buffers into the core clock (about 350 ps before the write-data flops) and 7,974 hold buffers in front of 2,351 endpoints, most of them write-data flops fed from the unit's ports. The repair after global route then stood at -290.8 ps of setup into a raw-history `ce_in` behind its latch, and the run was stopped there at the end of this work. The latch and its gate need placing beside the macro, or the latch gate's clock balancing with the macro gate, before the next attempt. |
 | readout | large | 25,450 instances, 6 macros (20,825 generic) | Three attempts on the RTL before this work's changes. With x4 macro clock gates and timing repair after global route, global route estimated +115.9 ps of setup slack (+3.2 ps before) with hold repaired, and the first detailed-routing pass left 9,970 violations (7,630 in the previous attempt) at 9.1 GB. It was stopped 30 % into the second pass (7,645) at the end of this work. Runs that the machine stopped for lack of memory are not counted. No attempt was made on the RTL with the macro pin latches and the resync fix. |
-| peak | large | 24,279, 8 macros (24,265 generic) | Five attempts. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. Its global route had shown macro clock edges of up to 852 ps behind the x1 gates and -105.4 ps of hold. The fifth, with x4 macro clock gates and timing repair after global route, removed both (hold +20.0 ps, no macro clock over the 320 ps slew limit) but estimated -6.1 ps of setup slack, and was not routed, for lack of memory and time. The RTL then read the peak buffer row one cycle ahead, which raised that unit's worst path before placement from +916.8 to +1,184.4 ps (`make -C syn synth-unit-peak`). No layout of peak was run on it. |
+| peak | large | 24,279, 8 macros (24,265 generic) | Five attempts on earlier RTL. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. The fifth, with x4 macro clock gates and timing repair after global route, estimated -6.1 ps of setup slack and was not routed. On the current RTL, with a draft of the current budget table, global route ended with no setup or hold violation at the slow corner (worst setup slack 0.0 ps, at a latch that borrows), and detailed routing was stopped twice by the machine for lack of memory, at 17.0 GB beside another layout and at 22.6 GB beside simulations. Neither is counted as an attempt, and the router needs the machine to itself. |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures were frozen flags read while `rst_n` is low (small seed 149, large seed 33) and a bank swap at a re-lock (small seed 175), both model faults that are now fixed (design review rows 64 and 65), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. The small run then failed seeds 160, 193 and 168. Seeds 160 and 193 read `OVERFLOW_COUNT` in the first cycle of `rst_n` low, and seed 168 sent a header slot after two resyncs. Both were model faults, now fixed (design review rows 75 and 76). On the tree before the crossing timer's broadcast outputs lost their `rst_n` term, the small run passes 200 of 200 seeds, and `make soak SOAK_SEEDS="$(seq 1 100)" SOAK_BUILDS=large SOAK_XINGS=3000` passes 100 of 100. Large seed 14 is among them, although the model fault of row 67 was not traced, and large seeds 101 to 200 were not run again. Design review, sections Review of the layout and the wide soak runs and Review of the remaining small soak seeds, gives the classes. Those two runs took about 6 minutes each with four and three jobs. |
+| Soak seeds beyond the fixed ones | The six fixed soak seeds of `make test` (seeds 1 to 3 in each build) pass. On the tree before the last design fix, `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=small SOAK_XINGS=8000` passed 192 of 200 seeds and `make soak SOAK_SEEDS="$(seq 1 200)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 193 of 200. Their first failures: a `FREEZE_CMD` write in the cycle of a `rst_n` pulse that still froze the history, where the interface specification (section Freeze) gives it no effect (small seeds 26, 59, 113, 150, 154 and 162, large seeds 76 and 182). This design fault was then fixed, and those eight seeds pass. The other failures were frozen flags read while `rst_n` is low (small seed 149, large seed 33) and a bank swap at a re-lock (small seed 175), both model faults that are now fixed (design review rows 64 and 65), the soak test's own "access queued too late" (large seeds 170, 188 and 199), and in large seed 14 a header slot of event 25 at cycle 25,839 that the model had already taken as dropped. In that seed eight accepts from cycle 25,634 were left undecided between kept and dropped, and the model's rule that settles an accept whose event is overdue took one of them as dropped while the design sent it. The rule assumes that every kept event leaves within the copy bound, and the cycle in which it went wrong was not traced. An earlier run on the tree before the last two model fixes passed 178 and 183 seeds. The small run then failed seeds 160, 193 and 168. Seeds 160 and 193 read `OVERFLOW_COUNT` in the first cycle of `rst_n` low, and seed 168 sent a header slot after two resyncs. Both were model faults, now fixed (design review rows 75 and 76). On the current tree the small run passes 200 of 200 seeds. On the tree before the crossing timer's broadcast outputs lost their `rst_n` term, `make soak SOAK_SEEDS="$(seq 1 100)" SOAK_BUILDS=large SOAK_XINGS=3000` passed 100 of 100. Large seed 14 is among them, although the model fault of row 67 was not traced, and large seeds 101 to 200 were not run again. Design review, sections Review of the layout and the wide soak runs and Review of the remaining small soak seeds, gives the classes. The large run took about 6 minutes with three jobs, and the small one about 8 minutes with four jobs on a machine shared with layouts. |
 | Soak test error after an early re-lock | In large soak seeds 170 and 188 (3,000 crossings) the soak test stops with "access queued too late" after a re-lock by an early strobe, while it settles an unfreeze. The design and the model are not involved, and the call that raises it was not traced. |
 | Cover point of an unfreeze at a re-lock with a dropped accept missed | `cov_unfreeze_at_relock_accept_dropped` is hit by no test in either build, so that corner of the raw unfreeze is not reached. An unfreeze at a re-locking phase 0 without the drop is reached. The miss is listed for `make coverage`. |
 | Soak checks left open | The soak test sends every case for which the specification now gives a rule (section Freeze), with a cover point for each. A raw trigger sent while an unfreeze waits is settled in the model only when the soak test reads back the crossing with which recording restarted, so a directed test that sends one without that read-back leaves it unchecked without a report. Restart crossings that two crossing starts close together after a re-lock make ambiguous are left unchecked. An accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write occurs 0 to 5 times a seed, and no directed test aims at the exact cycle boundary of the rule that an unfreeze acts only when `STATUS.RAW_FROZEN` is set. The soak keeps the plusargs `+soak_no_resume_accepts` and `+soak_no_unlocked_triggers`, which leave out the two cases that the design got wrong before the fixes of the design review (rows 53 and 54). |
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. With the port budgets, eight units meet every criterion (section Layout): the FIR engine, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the framer and the APB slave. The FIR feed misses its budget by 206.8 ps, the ingress front by 42.2 ps and the ingress lane by 1.0 ps at the slow corner, the front and the lane on paths through the unit like those that the tile, the memory windows and the APB slave first missed. History, readout and peak did not complete a layout and were not run with the port budgets or the complete wrappers, and their clock tree is the open fault (next row). `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Against the current budget table, eight units meet every criterion (section Layout): the FIR engine, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the framer and the APB slave. The FIR feed misses by 34.5 ps at the slow corner after two layouts under port budgets (section Layout). The ingress front misses by 22.3 ps of setup and 1.3 ps of hold, and the ingress lane by 120.7 ps, each after two layouts under port budgets. History and readout have no layout of the current RTL, and peak's detailed routing ran out of memory twice (section Layout), so `make pnr` cannot pass on its default list. `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run. History, readout and peak have no layout on the current RTL. |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
-| Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. The registered tile read select, the APB slave's reset response and the raw copy hold of the current RTL, and the narrowed reset exception and failing verdicts of the timing scripts, were not run through `make synth` of either build. |
-| Port budgets of chains through several units | `make -C syn budgets` estimates from the synthesized units that three chains overrun the cycle once every unit and wire takes its share: the timer's resync through the readout's ready count and the framer's take count back into the readout (788 ps short into a readout flop), the readout's copy read request into the history (304 ps short) and the raw beat enable from the ingress into the history (226 ps short). Readout and history have no layout, so these are estimates. Each chain needs a register at one of its boundaries, which moves the cycle of a rule of the interface specification, and none was added. |
-| Port budgets leave each connection's margin with the receiver | The budget table gives an output the delay of its synthesized unit grown for layout and rounded up, and its receivers all the rest of the cycle. An output whose unit needs more than that estimate fails although the connection has room, as the FIR feed does against the FIR engine. Sharing the margin of each connection between its two ends, and an allowance for the port buffers of every path through a unit, would change most rows of the table and need every unit laid out again. |
+| Synthesis, netlist runs and power not repeated on the current RTL | The macro pin latches brought the fast-corner hold of the small build from -22.3 to +16.7 ps (`make synth BTP_BUILD=small`, before the peak read-ahead and the history-read, resync and re-lock fixes). The large build was not synthesized again, so its last figures (-22.3 ps at the fast corner into a raw-history `wd_in`) are of the RTL before the latches. Neither build was timed after the re-lock fix, which puts a 16-bit compare in front of a raw-history clock-gate enable, after the forced raw-read take, whose wait counter drives the raw-history access path, or after the per-channel write-data gates. `make netlist-x`, `make netlist-test` and `make power` did not run on the current RTL either. The registered tile read select, the APB slave's reset response and the raw copy hold of the current RTL, the narrowed reset exception and failing verdicts of the timing scripts, and the crossing timer without `rst_n` in its broadcast outputs were not run through `make synth` of either build. |
+| Port budgets of chains through several units | `make -C syn budgets` estimates from the synthesized units that some paths through several units overrun the cycle once every unit and wire takes its share. The readout's take of raw slots is the worst: the timer's resync selects the readout's ready count, the framer's take count goes back into the readout and on through its slot buffer, packer and drain to a derandomizer clock gate, 488 ps short at a flop and 628 ps at that gate. The readout's copy read request into the history is 156 and 165 ps short at history clock gates, the history's raw beat enable 58 ps, the framer's take strobe into the readout 31 ps at a flop and 171 ps at a gate, and the ingress front's port enable into the lane's slice gate 226 ps (a layout of the lane missed on that path, section Layout). Taking `rst_n` out of the timer's broadcast outputs brought these paths 300 to 500 ps earlier. A restructure of the slot buffer that forms every outcome of a take from its registers brought the readout's take paths from 1,110 to 890 ps before placement, but closed no chain and its equivalence with the current readout was not shown, so it was not taken. The rest needs a register at one boundary of each chain, which moves the cycle of a rule of the interface specification, and none was added. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant proofs start from zero | The eqy proofs of rows 13 and 24 give every flop an initial value of zero on both sides, because without one the base case of the sat strategy has no solution and a planted fault in a flop of the peak unit passed. They prove equivalence from that state under any inputs, resets included, and not from any state. Row 13 was also proved with the sby strategy from any state in the small build, which `make mutants` does not run. |
