@@ -250,6 +250,24 @@ def through_delay(delay):
     return layout(delay) + PORT_BUFFERS
 
 
+def capture_ends(to_flop, to_latch, to_gate):
+    """Latest arrival at an input for each kind of element it reaches inside its unit"""
+    capture = PERIOD - UNCERTAINTY
+    return [(kind, capture - setup - layout(delay))
+            for kind, delay, setup in (("to flop", to_flop, FLOP_SETUP),
+                                       ("to latch", to_latch, LATCH_SETUP),
+                                       ("to clock gate", to_gate, GATE_SETUP))
+            if delay is not None]
+
+
+def drivers(conn):
+    drivers_of = collections.defaultdict(set)
+    for driver, loads in conn.items():
+        for load in loads:
+            drivers_of[load].add(driver)
+    return drivers_of
+
+
 # -----------------------------------------------------------------------------
 # Budgets
 # -----------------------------------------------------------------------------
@@ -293,7 +311,6 @@ def estimate(delays, drivers_of, fixed_out=None):
 def required(delays, loads_of):
     """Latest arrival of every port that still meets the cycle at every receiving flop"""
     required_in, required_out = {}, {}
-    capture = PERIOD - UNCERTAINTY
 
     def step():
         changed = False
@@ -310,13 +327,8 @@ def required(delays, loads_of):
                     required_out[(unit, bus)] = value
                     changed = True
             for bus, (to_flop, to_latch, _, to_gate) in inputs.items():
-                ends = [capture]
-                if to_flop is not None:
-                    ends.append(capture - FLOP_SETUP - layout(to_flop))
-                if to_latch is not None:
-                    ends.append(capture - LATCH_SETUP - layout(to_latch))
-                if to_gate is not None:
-                    ends.append(capture - GATE_SETUP - layout(to_gate))
+                ends = [PERIOD - UNCERTAINTY]
+                ends += [end for _, end in capture_ends(to_flop, to_latch, to_gate)]
                 for (source, target), delay in through.items():
                     if source == bus and (unit, target) in required_out:
                         ends.append(required_out[(unit, target)] - through_delay(delay))
@@ -336,14 +348,12 @@ def generate(conn, delays):
     Each output starts at its estimate, then takes half of the slack left to
     its latest receiving flop, so a connection's margin is shared between the
     unit that drives it and the units behind it. The inputs then follow, and
-    any output that a path through its unit pushes out is raised again."""
+    any output that a path through its unit pushes out is raised again.
+    Returns the budgets and the estimate they started from."""
     loads_of = conn
-    drivers_of = collections.defaultdict(set)
-    for driver, loads in loads_of.items():
-        for load in loads:
-            drivers_of[load].add(driver)
+    drivers_of = drivers(conn)
 
-    _, earliest_out = estimate(delays, drivers_of)
+    earliest_in, earliest_out = estimate(delays, drivers_of)
     _, required_out = required(delays, loads_of)
 
     shared = {}
@@ -359,28 +369,18 @@ def generate(conn, delays):
             shared[port] = max(shared[port], PERIOD - TOP_OUTPUT - WIRE)
 
     arrival_in, arrival_out = estimate(delays, drivers_of, shared)
-    return arrival_in, arrival_out
-
-
-def estimates(conn, delays):
-    drivers_of = collections.defaultdict(set)
-    for driver, loads in conn.items():
-        for load in loads:
-            drivers_of[load].add(driver)
-    return estimate(delays, drivers_of)
+    return arrival_in, arrival_out, earliest_in, earliest_out
 
 
 def feasibility(delays, arrival_in, arrival_out, conn):
     """Estimated shortfalls of the budgets against the synthesized delays"""
     problems = []
-    capture = PERIOD - UNCERTAINTY
     for unit, (inputs, _, _) in delays.items():
         for bus, (to_flop, to_latch, _, to_gate) in inputs.items():
             start = arrival_in[(unit, bus)]
-            for kind, delay, setup in (("to flop", to_flop, FLOP_SETUP), ("to latch", to_latch, LATCH_SETUP),
-                                       ("to clock gate", to_gate, GATE_SETUP)):
-                if delay is not None and start + layout(delay) + setup > capture:
-                    problems.append((unit, bus, kind, start + layout(delay) + setup - capture))
+            for kind, end in capture_ends(to_flop, to_latch, to_gate):
+                if start > end:
+                    problems.append((unit, bus, kind, start - end))
     for driver, loads in conn.items():
         for load in loads:
             if load[0] == TOP and driver in arrival_out:
@@ -507,9 +507,8 @@ def main():
             if not args.delays:
                 raise BudgetError("generate needs --delays")
             delays = unit_delays(args.delays)
-            arrival_in, arrival_out = generate(conn, delays)
+            arrival_in, arrival_out, early_in, early_out = generate(conn, delays)
             write_table(args.budgets, arrival_in, arrival_out)
-            early_in, early_out = estimates(conn, delays)
             for unit, bus, kind, late in feasibility(delays, early_in, early_out, conn):
                 print(f"estimate short: {unit}.{bus} {kind} by {late:.0f} ps")
         table = read_table(args.budgets)
