@@ -124,6 +124,11 @@ endif
 ifeq ($(BTP_UNIT),readout)
 export HOLD_SLACK_MARGIN       ?= 40
 endif
+# Peak's spy-energy output flops lost 47 ps of hold to the reference flop from
+# global route to the routed netlist, so peak is repaired to 70 ps
+ifeq ($(BTP_UNIT),peak)
+export HOLD_SLACK_MARGIN       ?= 70
+endif
 
 # Hold is repaired to 20 ps of margin, so the fast corner keeps positive slack
 # after extraction. Repair after global routing is skipped because it can end
