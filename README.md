@@ -236,12 +236,21 @@ passes.
 History misses setup by 179.9 ps at the slow corner, from `hist_read_req` into
 the clock gate of a raw-history macro, and hold by 44.5 and 17.2 ps, the worst
 from a spy data flop into a macro pin latch. Global route had estimated -238.8
-ps on the same setup path. The port delays of that path are taken from a
-register whose clock arrives 1,055 ps after the clock port, most of it through
-the chains of delay buffers that the clock-tree balancing inserts (see known
-issues), while the gate takes its clock at 748 ps, so the fault lies in the
-clock tree and not in the budget. Its layout took 4.1 hours and 20.1 GB, beside
-other layouts.
+ps on the same setup path. The routed gate takes its clock 307 ps ahead of the
+register that the port delays are taken from (748 against 1,055 ps after the
+clock port), and the x4 gate needs 110 ps of setup at the slow corner, where
+the budget table allows 200 ps for the two together. The clock-tree step was
+run again on the same placement, with timing repair left out, to read the
+tree. At the slow corner the 288 ungated flops take their clock at 1,196 to
+1,207 ps, the 17 macro gates at 1,006 to 1,189 ps and the other 440 gates at
+868 to 1,224 ps, so before routing the gates already lead the reference by up
+to 198 and 335 ps. The balancing sets the ungated flops on the latest gated
+tree, and every gate sits ahead of its own sinks by the tree under it. The
+budget's allowance for a gate is therefore short in this unit. A larger
+allowance moves the budget of every port that reaches a clock gate in any
+unit, and with it the units that drive those ports, so each of them needs a
+new layout, and that was not run. Its layout took 4.1 hours and 20.1 GB,
+beside other layouts.
 
 The FIR feed takes both coefficient banks of every channel, which gives it
 12,738 pins and over 40,000 cells in the large build. Two attempts on a die
@@ -371,7 +380,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Against the current budget table, twelve of the fourteen units meet every criterion, and every unit has a routed layout of the current RTL (section Layout): the FIR engine, the FIR feed, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the APB slave, the ingress front, the ingress lane, the framer and the readout. Peak misses hold by 22.0 ps (WC) and 26.6 ps (BC) at 44 endpoints after detailed routing, in its first layout of the current RTL. A second, with 70 ps of hold margin, was stopped in detailed routing to keep the machine from running out of memory beside the history and readout layouts, and is not counted. History's first layout of the current RTL misses setup by 179.9 ps at the slow corner, from `hist_read_req` into a raw-history macro gate, and hold by 44.5 ps, because of the clock tree's delay-buffer chains (next row), so `make pnr` cannot pass on its default list. `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
-| Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run with the other settings. History's layout of the current RTL fails setup and hold for this reason (section Layout). |
+| Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run with the other settings. In history's layout of the current RTL the gates lead the ungated flops by up to 335 ps, more than the budget table allows a gate (section Layout). |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
 | Power not measured on the current RTL | `make synth` and `make netlist-x` of both builds, `make netlist-test NETLIST_BUILD=small` and `make test-asap7` run on the current RTL and pass (section Measured results). `make power` and `make power-routed` did not run on it, so the power figures in section Measured results are of earlier RTL. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
