@@ -91,21 +91,23 @@ wait on an event rather than on an expression, because Verilator inlines each
 call and every such wait became a trigger of its own, which took Verilator
 most of its time on the testbench.
 
-The step times of `.ci/run` in a clean clone with an empty HOME, held to four
-of the eight cores (`taskset`, so `nproc` gives 4) on a machine shared with
-two layouts that kept it swapping, are given in the following table. The run
-was made on the current RTL, testbench and scripts of `make ci`, before the
-last commits to the documents. No two-core run was made.
+The step times of `.ci/run` in a clean clone with an empty HOME are given in
+the following table. Each run was held to some of the eight cores
+(`taskset`, so `nproc` gives the same count) on a machine shared with layouts
+that kept it swapping. The four-core run was made beside two layouts, and the
+two-core run beside a layout and three power replays, on the current RTL,
+testbench and scripts of `make ci`, before the last commits to the documents.
+Both runs gave the same results.
 
-| Step | 4 cores | Result |
-|---|---|---|
-| `lint` | 20 s | passed |
-| `elab` | 17 s | passed |
-| `test` (coverage builds) | 480 s | 142 of 142 runs passed |
-| `coverage` | 2 s | passed. Lines 98.1 % (large) and 98.1 % (small), branches 99.3 % (large) and 99.3 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
-| `formal` | 80 s | passed, 17 of 17 tasks |
-| `mutants` | 542 s | passed. 27 killed, 2 proved equivalent, 1 waived |
-| Total | 1,143 s (19.1 min) | |
+| Step | 4 cores | 2 cores | Result |
+|---|---|---|---|
+| `lint` | 20 s | 47 s | passed |
+| `elab` | 17 s | 31 s | passed |
+| `test` (coverage builds) | 480 s | 2,055 s | 142 of 142 runs passed |
+| `coverage` | 2 s | 4 s | passed. Lines 98.1 % (large) and 98.1 % (small), branches 99.3 % (large) and 99.3 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
+| `formal` | 80 s | 203 s | passed, 17 of 17 tasks |
+| `mutants` | 542 s | 2,011 s | passed. 27 killed, 2 proved equivalent, 1 waived |
+| Total | 1,143 s (19.1 min) | 4,356 s (72.6 min) | |
 
 ## Measured results
 
