@@ -1040,3 +1040,15 @@ faults of the following table.
        crossing.
      - ``make test`` (``fir_unit``, ``bank_swap``, ``bank_rules``,
        ``swap_pair``), the FIR feed's layout
+   * - 81
+     - The history's layout missed setup by 179.9 ps from ``hist_read_req``
+       into a raw-history macro gate. Row 79 allows a gate 200 ps for its
+       early clock and its setup, but the history's gates take their clock up
+       to 198 ps (macro gates) and 335 ps (logic gates) ahead of the
+       reference register after clock-tree synthesis, 307 ps after routing,
+       and the x4 gate needs 110 ps of setup at the slow corner.
+     - Major
+     - Not fixed. A larger allowance moves the budget of every port that
+       reaches a clock gate and of the outputs that drive those ports, so
+       every such unit needs a new layout. Listed in the known issues.
+     - The history's layout, not yet run with a larger allowance
