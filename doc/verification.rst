@@ -1122,11 +1122,12 @@ Faults that the checks catch
 
 Each bounded-response property, the macro clock check (section Macro
 clocks), the whole-crossing check of the spy history, the raw unfreeze edges,
-the checks of crossings cut by a re-lock and the cut check of the FIR proofs
-were shown able to fail. The faults in the following table are
-deliberate test bugs, applied by hand to a copy of the RTL, of the macro
-model or of the FIR proof script and never to the product, with the result of
-the proof task or run on that copy.
+the checks of crossings cut by a re-lock, the cut check of the FIR proofs and
+the directed tests of one-cycle boundaries (``mask_edges``, ``take_count``,
+``resync_take`` and ``copy_start``) were shown able to fail. The faults in the
+following table are deliberate test bugs, applied by hand to a copy of the
+RTL, of the macro model or of the FIR proof script and never to the product,
+with the result of the proof task or run on that copy.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -1213,6 +1214,56 @@ the proof task or run on that copy.
      - The ``cutpoint`` line removed
      - ``isolation`` ends in an error, a window cell being left after
        ``prep``. ``served`` passes, because no property reads the windows
+   * - ``mask_edges``, both builds, seed 1
+     - ``btp_ingress_front``: a ``MASK0`` or ``MASK1`` write no longer
+       reaches the slice enables in its access cycle, so the beat at the
+       ports in that cycle still takes the old mask, and beat ``k`` takes a
+       write at ``T(n) + k`` in crossing ``n + 1``
+     - Fails with 20 errors (small) and 76 (large), the first a report of
+       ``a_port_enable`` in cycle 322 (small) and 542 (large). Every
+       unmasking case at ``T(n) + k`` for a beat ``k`` of the register fails
+       (2 small, 8 large): the probe's ring word of crossing ``n`` holds old
+       samples against the model (first in cycle 380 small and 592 large),
+       its event carries them, and the test reports "MASK0 unmasking at
+       T(n) + 0: 3 event errors". The masking cases and the probe energies
+       show no error, because the voted mask clears a masked channel's data
+       one cycle after the slice, and only ``a_port_enable`` and
+       ``a_slice_holds`` report them
+   * - ``take_count``, both builds, seed 1
+     - ``btp_event_queue``: the occupancy count takes the release of an
+       event one cycle after the take of its last slot, so an accept in the
+       cycle of that take still finds the event counted
+     - Fails with 10 errors (small) and 11 (large), the first a report of
+       ``a_dropped_when_full`` in cycle 806 (small) and 1744 (large). The
+       accept at the take of the last slot is dropped with eight events
+       held, the model finds ``OVERFLOW`` 1 in the frame of the re-locking
+       crossing (frame at 837 small and 1781 large), and the test reports
+       that accept as not received whole
+   * - ``resync_take``, both builds, seed 1
+     - ``btp_slot_buffer``: the offer of a resync cycle is limited to the
+       event in transmission one cycle late, so a take in the cycle after a
+       resync at the ports can take the header slot of an event that the
+       resync drops
+     - Fails with 23 errors (small) and 13 (large), the first a report of
+       ``a_resync_offers_no_header`` in cycle 1221 (small) and 2863 (large).
+       With the resync one cycle before the take of the header slot of E2,
+       that header slot is sent: the model finds a header slot that matches
+       no waiting accept (frame at 1642 small and 3669 large), and the test
+       reports 1 event error for that round. The other rounds add assertion
+       reports only
+   * - ``copy_start``, both builds, seed 1
+     - ``btp_copy_engine``: the planned wait compares the head event's last
+       crossing ``x`` with ``last_seq`` of the current cycle rather than of
+       the next, so the copy counts ``x`` as recorded whole from
+       ``T(x) + BEATS + 3``
+     - Fails with 14 errors (small) and 16 (large), the first a report of
+       ``a_copy_wait_planned`` in cycle 590 (small) and 1462 (large). With
+       the strobe at ``T(x) + BEATS + 1`` the copy starts one copy cycle
+       late and recording restarts one crossing later: ``STATUS.RAW_FROZEN``
+       reads 1 against the model (cycle 613 small, 1529 large) and the
+       frames of that crossing carry ``FROZEN`` 1. The rounds with the strobe
+       at ``T(x) + BEATS + 2``, whose first copy cycle after the strobe is
+       ``T(x) + BEATS + 3``, add assertion reports only
 
 ``control test_memory`` passes since a run starts no earlier than three
 cycles after its test pulse. Before that change it failed on the RTL, with a
