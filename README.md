@@ -195,9 +195,8 @@ current RTL is given in the following table, timed by `make pnr`
 the slow (WC) and fast (BC) corners. The global registers, the status
 registers, the tile, the memory windows, the timer, the APB slave, the ingress
 front, the ingress lane, the framer and the FIR engine were laid out under
-earlier drafts of the table on the same RTL, the FIR feed, the readout and
-history under the current one, and peak under the table before the chain fixes
-of the timer, the ingress and the readout. For the ingress front, the readout,
+earlier drafts of the table on the same RTL, and the FIR feed, the readout,
+history and peak under the current one. For the ingress front, the readout,
 history and peak, whose latches borrow, the setup figure is the worst slack
 past the latches.
 
@@ -216,7 +215,7 @@ past the latches.
 | `btp_fir_feed`, at the small build's size on a fixed 90 um die, with the wide AND-OR cells kept out | small | 14,915 | 0 | 0 | +54.5 / +289.7 | +41.3 / +23.0 | passes |
 | `btp_readout`, with its 6 derandomizer macros, hold repaired to 40 ps of margin | large | 32,074 | 0 | 0 | +164.2 / +253.9 past the latches | +15.6 / +0.2 | passes |
 | `btp_history`, the raw and spy histories with their 17 macros, at 30 % utilization with 5 um halos | large | 33,689 | 0 | 0 | -179.9 / +78.5 past the latches | -44.5 / -17.2 | fails setup at WC and hold at both corners |
-| `btp_peak_energy`, with its 8 LUT macros, at 30 % utilization with 5 um halos | large | 30,303 | 0 | 0 | +28.8 / +489.7 past the latches | -22.0 / -26.6 | fails hold at both corners |
+| `btp_peak_energy`, with its 8 LUT macros, at 30 % utilization with 5 um halos, hold repaired to 70 ps of margin | large | 37,032 | 0 | 0 | +28.8 / +541.6 past the latches | -3.9 / -6.4 | fails hold at both corners |
 
 The FIR feed, which missed by 34.5 ps from `timing_bank` to `job_coef` in its
 last layout, passes since the bank selects after the channel select. The
@@ -228,13 +227,22 @@ through the global registers. The readout's first layout, with the 20 ps hold
 margin of the other units, missed hold by 0.6 ps at the fast corner, at four
 inputs of one derandomizer macro's lockup latches from `hist_read_data`, so the
 readout is repaired to 40 ps (`syn/config.mk`). Its layout took 1.2 hours and
-10.5 GB. Peak misses hold at 44 endpoints of the fast corner: 43 outputs of its
-spy energies (`energies_spy_odd` and `energies_spy_even`) and one flop input.
-Its output flops are clocked about 75 ps ahead of the flop that the port delays
-are taken from, after detailed routing, where the hold repair after global
-route had left them 20 ps of margin. Its detailed routing took 2.1 hours with
-two threads and 20.9 GB at its peak, and ended with no violation after four
-passes.
+10.5 GB.
+Peak's first layout of the current RTL missed hold by 22.0 and 26.6 ps at 44
+endpoints of the fast corner, 43 of them outputs of its spy energies
+(`energies_spy_odd` and `energies_spy_even`). Those output flops were clocked
+about 75 ps ahead of the flop that the port delays are taken from after
+detailed routing, where the hold repair after global route had left them 20
+ps of margin. The second layout is repaired to 70 ps (`syn/config.mk`). Its
+repair after global route could not reach that margin everywhere and stopped
+at +2.1 ps, at a lockup latch of LUT bank 1. After routing it misses hold by
+3.9 ps at one endpoint of the slow corner and by 6.4 ps at six of the fast
+corner: four lockup-latch inputs of that bank's macro, fed straight from
+`lut_access_wdata` through one input buffer, and the outputs
+`energies_channel[14]` and `energies_warm[2]`. Setup is met. Its detailed routing took 2.9 hours with
+four threads and 23.3 GB, swapping beside the power replays, and ended with no
+violation after four passes. These are the two attempts at peak on the
+current RTL, so the miss stands in the known issues.
 History misses setup by 179.9 ps at the slow corner, from `hist_read_req` into
 the clock gate of a raw-history macro, and hold by 44.5 and 17.2 ps, the worst
 from a spy data flop into a macro pin latch. Global route had estimated -238.8
@@ -368,7 +376,7 @@ machine stopped for lack of memory is not counted as an attempt.
 | Unit | Build | Cells | Furthest step and best figure |
 |---|---|---|---|
 | history | large | 24,140, 17 macros (16,594 generic) | Six attempts. The first failed clock-tree synthesis (hold buffers that could not be placed), the second was stopped at the start of detailed routing, and the third failed detailed placement at 40 % utilization. The fourth, at 30 % with 5 um halos, estimated -66.6 ps of setup and -133.8 ps of hold slack after global route. The fifth, with x4 macro clock gates and timing repair after global route, closed setup (+11.4 ps estimated) but the hold repair after global route stopped improving at -62.6 ps into a raw-history `wd_in`, while it kept adding buffers. The sixth repaired hold with a 150 ps margin from clock-tree synthesis on and stalled at the same kind of endpoint with 7,854 buffers; the readout unit showed that this margin runs into the resizer's limit on buffer count. The history RTL then changed (crossings cut by a re-lock, early raw unfreeze). A seventh attempt, the first with the macro pin latches and padded cells, ran in this work on the RTL before the history-read and re-lock fixes. Clock-tree synthesis put chains of delay buffers into the core clock (about 350 ps before the write-data flops) and 7,974 hold buffers in front of 2,351 endpoints, most of them write-data flops fed from the unit's ports. The repair after global route then stood at -290.8 ps of setup into a raw-history `ce_in` behind its latch, and the run was stopped there at the end of this work. The latch and its gate need placing beside the macro, or the latch gate's clock balancing with the macro gate, before the next attempt. The eighth, on the current RTL, is routed and given in the table above. |
-| peak | large | 24,279, 8 macros (24,265 generic) | Routed on the current RTL (table above), missing hold by 26.6 ps. Before that, five attempts on earlier RTL. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. The fifth, with x4 macro clock gates and timing repair after global route, estimated -6.1 ps of setup slack and was not routed. Two runs on the current RTL were stopped by the machine for lack of memory in detailed routing, at 17.0 GB beside another layout and at 22.6 GB beside simulations, and are not counted. |
+| peak | large | 24,279, 8 macros (24,265 generic) | Routed twice on the current RTL, missing hold by 26.6 ps with 20 ps of hold margin and by 6.4 ps with 70 ps (section Layout, the second in the table above). Before that, five attempts on earlier RTL. With 128 macros of 512x8 the first failed at the power grid and the second at detailed placement. With 8 `fakeram7_2048x39` macros, the third failed detailed placement at 40 % utilization, and the fourth, at 30 % with 5 um halos, needed 11 GB in the router and was stopped. The fifth, with x4 macro clock gates and timing repair after global route, estimated -6.1 ps of setup slack and was not routed. Two runs on the current RTL were stopped by the machine for lack of memory in detailed routing, at 17.0 GB beside another layout and at 22.6 GB beside simulations, and are not counted. |
 
 ## Known issues
 
@@ -381,7 +389,8 @@ machine stopped for lack of memory is not counted as an attempt.
 | Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
-| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Against the current budget table, twelve of the fourteen units meet every criterion, and every unit has a routed layout of the current RTL (section Layout): the FIR engine, the FIR feed, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the APB slave, the ingress front, the ingress lane, the framer and the readout. Peak misses hold by 22.0 ps (WC) and 26.6 ps (BC) at 44 endpoints after detailed routing, in its first layout of the current RTL. A second, with 70 ps of hold margin, was stopped in detailed routing to keep the machine from running out of memory beside the history and readout layouts, and is not counted. History's first layout of the current RTL misses setup by 179.9 ps at the slow corner, from `hist_read_req` into a raw-history macro gate, and hold by 44.5 ps, because of the clock tree's delay-buffer chains (next row), so `make pnr` cannot pass on its default list. `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
+| Boundary tests that see only part of their boundary | Planted one-cycle faults fail `mask_edges`, `take_count`, `resync_take` and `copy_start` in both builds (test plan, section Faults that the checks catch). For a MASK write that masks a channel, a beat that takes the new mask one cycle late still loads its slice, but the voted mask clears the channel's data in the next cycle, so no output and no model check sees it, and only the checkers `a_port_enable` and `a_slice_holds` report it. `copy_start` compares the restart crossing that the model gives with the copy schedule, so that check tests the model alone, and a late restart of the design shows only through the model's check of the `STATUS.RAW_FROZEN` read, while the test's message names two figures of the model. |
+| Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Against the current budget table, twelve of the fourteen units meet every criterion, and every unit has a routed layout of the current RTL (section Layout): the FIR engine, the FIR feed, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the APB slave, the ingress front, the ingress lane, the framer and the readout. Peak misses hold by 3.9 ps (WC) and 6.4 ps (BC) at six endpoints after detailed routing, in its second layout of the current RTL, with 70 ps of hold margin, where the first with 20 ps missed by 22.0 and 26.6 ps. History's layout of the current RTL misses setup by 179.9 ps at the slow corner, from `hist_read_req` into a raw-history macro gate, and hold by 44.5 ps, because its clock gates take their clock further ahead of the reference flop than the budget table allows a gate (design review row 81). A larger allowance changes the budgets of every unit with a port that reaches a clock gate, and those units would need new layouts, which were not run. `make pnr` therefore cannot pass on its default list. `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run with the other settings. In history's layout of the current RTL the gates lead the ungated flops by up to 335 ps, more than the budget table allows a gate (section Layout). |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
 | Power not measured on the current RTL | `make synth` and `make netlist-x` of both builds, `make netlist-test NETLIST_BUILD=small` and `make test-asap7` run on the current RTL and pass (section Measured results). `make power` and `make power-routed` did not run on it, so the power figures in section Measured results are of earlier RTL. |
