@@ -387,7 +387,7 @@ $(REPLAY_SEQ):
 
 $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay_flop.v \
                     $(ICARUS_MACROS) syn/netlist/btp_power_replay_tb.sv syn/netlist/btp_netlist_ports.svh \
-                    syn/btp_replay.py syn/btp_cells.py syn/btp_macro_edges.py
+                    syn/btp_replay.py syn/btp_cells.py syn/btp_macro_edges.py syn/btp_vcd_filter.py
 	@mkdir -p $(POWER_DIR)/$*
 	$(POWER_RTL) +test=power +power_mask=$* +seed=$(SEED) \
 	  +vectors=$(POWER_VECTORS) +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -404,7 +404,9 @@ $(POWER_DIR)/%.vcd: $(POWER_RTL) $(NETLIST) $(REPLAY_SEQ) syn/netlist/btp_replay
 	grep -E "^(PASS|FAIL) replay" $(POWER_DIR)/$*_replay.log
 	grep -q "^PASS replay" $(POWER_DIR)/$*_replay.log
 	$(PYTHON) syn/btp_macro_edges.py --log $(POWER_DIR)/$*_replay.log --netlist $(NETLIST)
-	mv $@.part $@
+	$(PYTHON) syn/btp_vcd_filter.py --input $@.part --output $@.filtered
+	rm $@.part
+	mv $@.filtered $@
 
 power: vectors-$(NETLIST_BUILD) $(foreach run,$(POWER_RUNS),$(POWER_DIR)/$(run).vcd)
 	$(MAKE) -C syn power BTP_BUILD=$(NETLIST_BUILD) POWER_RUNS="$(POWER_RUNS)"
