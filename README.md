@@ -92,22 +92,22 @@ call and every such wait became a trigger of its own, which took Verilator
 most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME are given in
-the following table. Each run was held to some of the eight cores
-(`taskset`, so `nproc` gives the same count) on a machine shared with layouts
-that kept it swapping. The four-core run was made beside two layouts, and the
-two-core run beside a layout and three power replays, on the current RTL,
-testbench and scripts of `make ci`, before the last commits to the documents.
-Both runs gave the same results.
+the following table. The eight-core run was made on the final tree except for
+the last commits to the documents, beside three power reports of OpenSTA. The
+two-core run was held to two of the eight cores (`taskset`, so `nproc` gives
+2) beside a layout and three power replays that kept the machine swapping, on
+the same RTL, testbench and scripts of `make ci`. Both runs gave the same
+results.
 
-| Step | 4 cores | 2 cores | Result |
+| Step | 8 cores | 2 cores | Result |
 |---|---|---|---|
-| `lint` | 20 s | 47 s | passed |
-| `elab` | 17 s | 31 s | passed |
-| `test` (coverage builds) | 480 s | 2,055 s | 142 of 142 runs passed |
-| `coverage` | 2 s | 4 s | passed. Lines 98.1 % (large) and 98.1 % (small), branches 99.3 % (large) and 99.3 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
-| `formal` | 80 s | 203 s | passed, 17 of 17 tasks |
-| `mutants` | 542 s | 2,011 s | passed. 27 killed, 2 proved equivalent, 1 waived |
-| Total | 1,143 s (19.1 min) | 4,356 s (72.6 min) | |
+| `lint` | 44 s | 47 s | passed |
+| `elab` | 36 s | 31 s | passed |
+| `test` (coverage builds) | 800 s | 2,055 s | 142 of 142 runs passed |
+| `coverage` | 3 s | 4 s | passed. Lines 98.1 % (large) and 98.1 % (small), branches 99.3 % (large) and 99.3 % (small), cover points 110 of 110 (large) and 105 of 105 (small) |
+| `formal` | 100 s | 203 s | passed, 17 of 17 tasks |
+| `mutants` | 415 s | 2,011 s | passed. 27 killed, 2 proved equivalent, 1 waived |
+| Total | 1,404 s (23.4 min) | 4,356 s (72.6 min) | |
 
 ## Measured results
 
@@ -132,8 +132,8 @@ The figures below were measured with the make target named in each row.
 | Gate-level tests, synthesized small netlist, platform cell models | pass | On the netlist of the current RTL, `smoke` and `tmr` pass: 2,528 and 6,880 energies checked against the model, latency 33 cycles, a mask-copy and a coefficient-copy upset voted out, scrubbed and counted. All 33 macros report their clock edges (2,096 in `smoke`, 2,408 in `tmr`), none without `ce_in`. The Verilator build took 14.9 min of wall-clock time and at most 3.9 GB (3,851,240 kB resident) on a shared machine | `make netlist-test NETLIST_BUILD=small` |
 | Setup and hold slack before placement, data pins, small build, 440 MHz | not negative | On the current RTL: setup +824.1 ps at the slow corner and +1,026.4 ps at the fast corner past the latches, and 0.0 ps into the latches, which borrow at most 168.2 ps in the paths reported. Hold +12.6 ps (slow) and +16.7 ps (fast). From the resets to the APB outputs, setup +1,067.0 and +1,214.3 ps and hold +108.5 and +94.4 ps. The run took 344 s on four cores | `make synth BTP_BUILD=small` |
 | Cells and macros, small build after synthesis | | 185,471 cells and 33 fakeram macros on the current RTL (control 78,858, FIR 34,481, readout 25,576 with 6 macros, ingress 17,692 with 12, history 15,708 with 13, peak 7,945 with 2, framer 5,046, top level 165) | `make synth BTP_BUILD=small` |
-| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.1 % (12.13 mW masked, 35.63 mW enabled), on the synthesized large netlist (569,035 cells) of the RTL before the macro clock gates took the x4 cell and before the history changes for crossings cut by a re-lock and for the early raw unfreeze, without clock tree or wire parasitics. A new measurement was started on the x4 gates and stopped after an hour in its first replay, on a machine shared with three layouts. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,239 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: spy history 2.53 mW, raw history 2.47, peak 2.30, FIR 1.94 (engines 1.60), ingress 0.92, readout 0.84, framer 0.78, control 0.36. The first valid figure was 41.1 %. The clock gating of the readout, framer slot and constant registers, delay lines, peak state, raw-history reads and energy store brought it to 34.3 % (12.19 mW and 35.56 mW, measured on that tree), and the per-field gating of the spy data register to 34.1 % | `make power` |
-| Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.2 % (25.38 mW against the same 35.63 mW), in the same run (see known issues) | `make power` |
+| Dynamic power with channels 16 to 63 masked (48 of 64) | below 40 % of all enabled | 34.5 % (12.54 mW masked, 36.38 mW enabled), on the synthesized large netlist of the current RTL (578,782 cells), without clock tree or wire parasitics. All three replays passed: 5,027 cycles, every output compared in 5,018, activity from the 2,420-cycle window, 100 % of the 82,527 flop outputs and 99.7 % of all cell outputs annotated, no macro clocked without `ce_in`. Largest masked parts: raw history 2.60 mW, spy history 2.59, peak 2.37, FIR 2.04 (engines 1.60), ingress 0.92, readout 0.86, framer 0.79, control 0.35. The RAM macros take 19.90 mW of the enabled figure and 5.41 mW of the masked one. The replays took 4.0 hours beside a layout, stopped for two hours while the layout's router needed the memory. The power step of that run then stopped with an error of the dump reader on the real values of the macro models, so `syn/btp_vcd_filter.py`, which the rule of each dump now runs, was run by hand on the three dumps, and the commands of the power step were run on them | `make power` |
+| Dynamic power with one channel in four enabled (0, 4, 8 and so on) | for information, not the target | 71.6 % (26.07 mW against the same 36.38 mW), in the same run (see known issues) | `make power` |
 | Dynamic power with channels 16 to 63 masked, with the routed units | below 40 % of all enabled, on the routed netlist | 36.4 % (14.98 mW masked, 41.19 mW enabled), on the layouts made before the port budgets and the registered tile read select, with 9 of the 14 layout units routed: the 12 FIR engines, the 8 ingress lanes, the ingress front, the 64 configuration tiles, the APB slave, the global registers, the memory windows, the status registers and the crossing timer. Each of their instances was replayed at its ports on its unit's routed netlist, with every known output compared in every cycle (90 replays for each of the three masks, all passed, after the RTL power test passed), and read into OpenSTA with its extracted parasitics, 100 % of flop outputs annotated. Framer, history, readout, peak and the FIR feed (26.0 mW of the enabled figure) are counted from the synthesized-netlist figures of the power row above. A routed unit includes its own clock tree (the 64 tiles take 0.556 mW, against 0.064 mW synthesized), and the clock distribution between units is in no figure. The scattered mask gives 68.7 %, for information | `make power-routed` |
 
 ## Layout
@@ -386,14 +386,14 @@ machine stopped for lack of memory is not counted as an attempt.
 | Soak test error after an early re-lock | In large soak seeds 170 and 188 (3,000 crossings) the soak test stops with "access queued too late" after a re-lock by an early strobe, while it settles an unfreeze. The design and the model are not involved, and the call that raises it was not traced. |
 | Cover point of an unfreeze at a re-lock with a dropped accept missed | `cov_unfreeze_at_relock_accept_dropped` is hit by no test in either build, so that corner of the raw unfreeze is not reached. An unfreeze at a re-locking phase 0 without the drop is reached. The miss is listed for `make coverage`. |
 | Soak checks left open | The soak test sends every case for which the specification now gives a rule (section Freeze), with a cover point for each. A raw trigger sent while an unfreeze waits is settled in the model only when the soak test reads back the crossing with which recording restarted, so a directed test that sends one without that read-back leaves it unchecked without a report. Restart crossings that two crossing starts close together after a re-lock make ambiguous are left unchecked. An accept in the access cycle of a `READOUT_CFG` or `FREEZE_CFG` write occurs 0 to 5 times a seed, and no directed test aims at the exact cycle boundary of the rule that an unfreeze acts only when `STATUS.RAW_FROZEN` is set. The soak keeps the plusargs `+soak_no_resume_accepts` and `+soak_no_unlocked_triggers`, which leave out the two cases that the design got wrong before the fixes of the design review (rows 53 and 54). |
-| Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.2 % of the enabled figure, against 34.1 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (98.9 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.0 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.6 %. Only the FIR engines (26.7 %) and the ingress (31.5 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
+| Power with a scattered mask stays high | With one channel in four enabled, the dynamic power is 71.6 % of the enabled figure, against 34.5 % with channels 16 to 63 masked. Every raw-history word holds a beat of eight channels and every spy word six ports, so each word still carries an enabled channel and every RAM access is still made, and the macros charge their power per access whatever the data. The raw history (99.6 % of its enabled power), the spy history (99.0 %) and the RAM macros as a whole (90.4 %) therefore hardly drop. The framer (79.4 %) changes little with the mask, the readout and control (about 100 %) not at all, and peak keeps 47.8 %. Only the FIR engines (26.7 %) and the ingress (31.6 %) follow the enabled channels. Packing the enabled channels into fewer history words would need a channel map in both histories and is not planned. |
 | Glue of the ingress in the routed power figure | Synthesis flattens the ingress lanes into `btp_ingress` and renames their combinational cells, and the report of `make power` places each such cell with the unit below its module that holds most of the flops, latches and macros around it. The gates at the lane outputs see as many lane flops as ingress-front flops, so they stay with `btp_ingress`. On the synthesized netlist of the current RTL its glue thus holds 0.085 mW with all channels enabled and 0.077 mW with channels 16 to 63 masked, where the RTL has wiring only, and `make power-routed` counts that power again in the routed lanes. The glue of `btp_control` (0.03 uW) and of `btp_top` is negligible. |
 | Routed replays compare known outputs only | A routed netlist starts from unknown state in its replay, while the RTL run starts from random values, so `make power-routed` compares only the output bits that the netlist knows. In the runs of the seven units laid out so far, the APB slave, the global registers, the tiles, the status registers and the lanes had every output bit known in the window. The memory windows left 53 % of their output bits unknown there (the address and write data of memory ports that the power test never uses) and the ingress front 89 % (the data of a test memory that it never reads). A netlist fault that only makes an output unknown would pass. |
 | Boundary tests that see only part of their boundary | Planted one-cycle faults fail `mask_edges`, `take_count`, `resync_take` and `copy_start` in both builds (test plan, section Faults that the checks catch). For a MASK write that masks a channel, a beat that takes the new mask one cycle late still loads its slice, but the voted mask clears the channel's data in the next cycle, so no output and no model check sees it, and only the checkers `a_port_enable` and `a_slice_holds` report it. `copy_start` compares the restart crossing that the model gives with the copy schedule, so that check tests the model alone, and a late restart of the design shows only through the model's check of the `STATUS.RAW_FROZEN` read, while the test's message names two figures of the model. |
 | Layout incomplete, `make pnr` fails on its default list | The default list covers the whole large build, with the FIR feed at the small build's size. Against the current budget table, twelve of the fourteen units meet every criterion, and every unit has a routed layout of the current RTL (section Layout): the FIR engine, the FIR feed, the crossing timer, the global registers, the status registers, the configuration tile, the memory windows, the APB slave, the ingress front, the ingress lane, the framer and the readout. Peak misses hold by 3.9 ps (WC) and 6.4 ps (BC) at six endpoints after detailed routing, in its second layout of the current RTL, with 70 ps of hold margin, where the first with 20 ps missed by 22.0 and 26.6 ps. History's layout of the current RTL misses setup by 179.9 ps at the slow corner, from `hist_read_req` into a raw-history macro gate, and hold by 44.5 ps, because its clock gates take their clock further ahead of the reference flop than the budget table allows a gate (design review row 81). A larger allowance changes the budgets of every unit with a port that reaches a clock gate, and those units would need new layouts, which were not run. `make pnr` therefore cannot pass on its default list. `make power-routed` takes the routed units of `PNR_WORK`, and its last figures are of the layouts before the port budgets. |
 | Clock tree of the units with macros | Clock-tree synthesis treats the clock gates as macro sinks, builds a sparse tree for them and balances the other trees against its latest gated tree with chains of delay buffers. In the small build's history this gave 118 delay buffers and 680 endpoints with negative hold slack before repair (worst -217.7 ps), and in the last full history layout 7,974 hold buffers and -290.8 ps of setup into a raw-history `ce_in` after global route. One write-data gate per channel of the beat took the negative endpoints to 304 and the worst hold slack to -76.9 ps at clock-tree synthesis (section Layout). On the current RTL the stock arguments insert 90 delay buffers and leave 784 endpoints with negative hold slack before repair (worst -110.3 ps). The installed tool ignores `-delay_buffer_derate` and `-balance_levels`, and `-no_insertion_delay`, which builds the gates with the register tree, drops the balancing altogether and leaves the gated flops up to 193 ps behind the reference flop of the port delays. The large build's history with the stock arguments inserts 122 delay buffers and leaves 892 such endpoints (worst -113.5 ps). No setting tried kept the skew small without delay buffers, and only the small build's history was run with the other settings. Readout and peak were not run with the other settings. In history's layout of the current RTL the gates lead the ungated flops by up to 335 ps, more than the budget table allows a gate (section Layout). |
 | Rules the model checks loosely or not at all | A W1C clear of the RC counter in the cycle of a new event is checked only when the clear is at or before the event. The stop of a counter at its largest value and the 16-bit wrap of the event number are not simulated (2^32 events), and LUT reads only on a peak, operand isolation and the gating of frozen histories are not visible at the ports. The model accepts either outcome for a header slot taken in the cycle after a resync (checked by `resync_header` itself), either value of `OVERFLOW` in the first frame after `rst_n` for an accept dropped just before it, and does not check the spy FIR words of a channel until its first warm-up after a `rst_n` that follows traffic, in reads decided in their first access cycle as in the others, because the specification does not give these. A read of `OVERFLOW_COUNT` or `STATUS.OVERFLOW` may count a drop from its accept cycle to four cycles later, where the specification has it from `T(a) + 3`, because the model decides a drop only after such a read has completed. A clear of the counter is checked exactly against the cycle `T(a) + 2` in which the counter takes the drop. A read of `STATUS.RESYNC_PENDING` in the three cycles after a resync, or after the strobe that ends it, may return either value, where the specification gives the change from two cycles after the port event. `raw_read_freeze` reaches a raw unfreeze at most 11 cycles and a spy unfreeze at most 12 cycles after the setup of the read, because the command and the read share the APB bus, so the later offsets within the 16-cycle limit are not reached. |
-| Power not measured on the current RTL | `make synth` and `make netlist-x` of both builds, `make netlist-test NETLIST_BUILD=small` and `make test-asap7` run on the current RTL and pass (section Measured results). `make power` and `make power-routed` did not run on it, so the power figures in section Measured results are of earlier RTL. |
+| Routed power not measured on the current RTL | `make power` ran on the current RTL (section Measured results). `make power-routed` did not, because the layouts of the units that pass were made on an earlier machine and are not on this one, so its figure is of the layouts before the port budgets. Its replays of the units with macros dump the real values of the macro models as well, and they do not pass through `syn/btp_vcd_filter.py`, so the dump reader may stop on them as the power step of `make power` did. |
 | Large netlist model not built | `make netlist-test NETLIST_BUILD=small` passes on the small netlist, and its Verilator build takes 20 to 24 minutes and 3.7 to 3.8 GB. The Verilator model of the large netlist has not been built. Its second attempt, on the netlist with the x4 macro clock gates, ran alone on the machine and was stopped after 13.6 minutes (812 s of CPU time) in Verilator's front end at 5.5 GB, where a profile put 99.9 % of the samples in one loop that walks a linked list, with no growth in memory for ten minutes. The first attempt, on older RTL, was stopped after 28 minutes of CPU time at 5.2 GB. The power run replays the power test on the large netlist in Icarus instead, with every output compared in every cycle. |
 | APB outputs not purely registered | `pready`, `pslverr` and `prdata` pass through gating by `presetn` and `rst_n` after their registers, as the specification states, so the chip must time the paths from those two inputs to the APB outputs. Taking them straight from flops was tried and not merged. With synchronous resets a registered `pready` cannot fall in the cycle in which `presetn` falls, and a refusal by `rst_n` must then be decided in the setup cycle, so a `PLAYBACK_CMD` write whose access cycle meets the start of a core reset would complete without PSLVERR and without effect, and test-memory refusals would answer one cycle later. `playback`, `playback_resets` and `playback_edges` failed against the model on that version. A wait state on the core-memory and playback windows would allow registered outputs without those changes. |
 | Mutant proofs start from zero | The eqy proofs of rows 13 and 24 give every flop an initial value of zero on both sides, because without one the base case of the sat strategy has no solution and a planted fault in a flop of the peak unit passed. They prove equivalence from that state under any inputs, resets included, and not from any state. Row 13 was also proved with the sby strategy from any state in the small build, which `make mutants` does not run. |
