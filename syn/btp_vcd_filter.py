@@ -48,9 +48,11 @@ def main():
                 fields = line.split()
                 if len(fields) != 2:
                     sys.exit(f"unparsed value line: {line!r}")
-                if head in b"rR" or fields[1] in dropped:
+                if fields[1] in dropped:
                     dropped_lines += 1
                     continue
+                if head in b"rR":
+                    sys.exit(f"real value on a kept variable: {line!r}")
             elif head in b"01xzXZ" and head:
                 if line[1:].rstrip(b"\r\n") in dropped:
                     dropped_lines += 1
