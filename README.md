@@ -93,7 +93,8 @@ most of its time on the testbench.
 
 The step times of `.ci/run` in a clean clone with an empty HOME are given in
 the following table. The eight-core run was made on the final tree except for
-the last commits to the documents, beside three power reports of OpenSTA. The
+the last commits to the documents and to the power dump filter, which
+`make ci` does not use, beside three power reports of OpenSTA. The
 two-core run was held to two of the eight cores (`taskset`, so `nproc` gives
 2) beside a layout and three power replays that kept the machine swapping, on
 the same RTL, testbench and scripts of `make ci`. Both runs gave the same
@@ -239,9 +240,9 @@ at +2.1 ps, at a lockup latch of LUT bank 1. After routing it misses hold by
 3.9 ps at one endpoint of the slow corner and by 6.4 ps at six of the fast
 corner: four lockup-latch inputs of that bank's macro, fed straight from
 `lut_access_wdata` through one input buffer, and the outputs
-`energies_channel[14]` and `energies_warm[2]`. Setup is met. Its detailed routing took 2.9 hours with
-four threads and 23.3 GB, swapping beside the power replays, and ended with no
-violation after four passes. These are the two attempts at peak on the
+`energies_channel[14]` and `energies_warm[2]`. Setup is met. Its detailed
+routing took 2.9 hours with four threads and 23.3 GB, swapping beside the
+power replays, and ended with no violation after four passes. These are the two attempts at peak on the
 current RTL, so the miss stands in the known issues.
 History misses setup by 179.9 ps at the slow corner, from `hist_read_req` into
 the clock gate of a raw-history macro, and hold by 44.5 and 17.2 ps, the worst
